@@ -1,41 +1,445 @@
+// APB4 register block
+//
+// Accesses complete in their access phase with no wait states. The address
+// is decoded from the bus in that cycle, so a transfer whose setup phase
+// fell in the last reset cycle still completes. We also keep the first
+// fault and launch error and the cycle, issue and stall counters here.
+
 module cws_apb_regs
   import cws_pkg::*;
 #(
-  parameter div_build_e DIVERGENCE = DIV_STACK
+    parameter div_build_e DIVERGENCE = DIV_STACK
 ) (
-  input  logic                                 i_clk,
-  input  logic                                 i_rst_n,
-  input  logic                                 i_psel,
-  input  logic                                 i_penable,
-  input  logic                                 i_pwrite,
-  input  logic [APB_ADDR_W-1:0]                i_paddr,
-  input  logic [APB_DATA_W-1:0]                i_pwdata,
-  input  logic [3:0]                           i_pstrb,
-  input  logic [2:0]                           i_pprot,
-  output logic                                 o_pready,
-  output logic [APB_DATA_W-1:0]                o_prdata,
-  output logic                                 o_pslverr,
-  output logic                                 o_policy,
-  output logic                                 o_launch_valid,
-  output launch_t                              o_launch,
-  input  logic                                 i_launch_accept,
-  input  logic                                 i_launch_error,
-  input  logic [2:0]                           i_launch_error_cause,
-  input  logic [NUM_WARPS-1:0][1:0]            i_warp_state,
-  input  logic                                 i_fault_valid,
-  input  logic [WARP_W-1:0]                    i_fault_warp,
-  input  logic [PC_W-1:0]                      i_fault_pc,
-  input  logic [3:0]                           i_fault_cause,
-  input  logic                                 i_issue_valid,
-  input  logic                                 i_stall_valid,
-  input  logic [2:0]                           i_stall_cause
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  logic                          i_psel,
+    input  logic                          i_penable,
+    input  logic                          i_pwrite,
+    input  logic    [APB_ADDR_W-1:0]      i_paddr,
+    input  logic    [APB_DATA_W-1:0]      i_pwdata,
+    input  logic    [           3:0]      i_pstrb,
+    input  logic    [           2:0]      i_pprot,
+    output logic                          o_pready,
+    output logic    [APB_DATA_W-1:0]      o_prdata,
+    output logic                          o_pslverr,
+    output logic                          o_policy,
+    output logic                          o_launch_valid,
+    output launch_t                       o_launch,
+    input  logic                          i_launch_accept,
+    input  logic                          i_launch_error,
+    input  logic    [           2:0]      i_launch_error_cause,
+    input  logic    [ NUM_WARPS-1:0][1:0] i_warp_state,
+    input  logic                          i_fault_valid,
+    input  logic    [    WARP_W-1:0]      i_fault_warp,
+    input  logic    [      PC_W-1:0]      i_fault_pc,
+    input  logic    [           3:0]      i_fault_cause,
+    input  logic                          i_issue_valid,
+    input  logic                          i_stall_valid,
+    input  logic    [           2:0]      i_stall_cause
 );
 
-  assign o_pready = 1'b0;
-  assign o_prdata = '0;
-  assign o_pslverr = 1'b0;
-  assign o_policy = POLICY_GTO;
-  assign o_launch_valid = 1'b0;
-  assign o_launch = '0;
+  // Register fields
+  localparam int CONFIG_WARPS_LSB = 0;
+  localparam int CONFIG_LANES_LSB = 8;
+  localparam int CONFIG_BANKS_LSB = 16;
+  localparam int CONFIG_COLLECTORS_LSB = 20;
+  localparam int CONFIG_DIVERGENCE_BIT = 24;
+  localparam int CFG_WARP_LSB = 0;
+  localparam int CFG_CTA_LSB = 8;
+  localparam int CFG_CTA_WARPS_LSB = 16;
+  localparam int CFG_CTA_WARPS_W = 5;
+  localparam int ALLOC_BASE_LSB = 0;
+  localparam int ALLOC_SIZE_LSB = 16;
+  localparam int ALLOC_FIELD_W = 7;
+  localparam int LERR_CAUSE_LSB = 4;
+  localparam int LERR_WARP_LSB = 8;
+  localparam int FAULT_WARP_LSB = 4;
+  localparam int FAULT_CAUSE_LSB = 8;
+  localparam logic [3:0] STRB_FULL = 4'b1111;
+
+  // Access phase decode
+  // Nothing is accepted while the block is in reset.
+  logic                                       access;
+  logic                                       read_only;
+  logic                                       mapped;
+  logic                                       access_error;
+  logic                                       write_ok;
+  logic [      APB_DATA_W-1:0]                read_data;
+  logic                                       sel_policy;
+  logic                                       sel_launch_pc;
+  logic                                       sel_launch_mask;
+  logic                                       sel_launch_cfg;
+  logic                                       sel_launch_alloc;
+  logic                                       sel_launch_cmd;
+  logic                                       sel_launch_err;
+  logic                                       sel_fault_status;
+  logic                                       sel_counter_ctrl;
+
+  // Programmed registers
+  logic                                       policy_r;
+  logic [            PC_W-1:0]                launch_pc_r;
+  logic [       NUM_LANES-1:0]                launch_mask_r;
+  logic [          WARP_W-1:0]                launch_warp_r;
+  logic [           CTA_W-1:0]                launch_cta_r;
+  logic [ CFG_CTA_WARPS_W-1:0]                launch_cta_warps_r;
+  logic [   ALLOC_FIELD_W-1:0]                launch_base_r;
+  logic [   ALLOC_FIELD_W-1:0]                launch_size_r;
+
+  // Status
+  logic                                       launch_err_valid_r;
+  logic [                 2:0]                launch_err_cause_r;
+  logic [          WARP_W-1:0]                launch_err_warp_r;
+  logic                                       fault_valid_r;
+  logic [          WARP_W-1:0]                fault_warp_r;
+  logic [                 3:0]                fault_cause_r;
+  logic [            PC_W-1:0]                fault_pc_r;
+  logic [       COUNTER_W-1:0]                fault_count_r;
+  logic                                       launch_err_clear;
+  logic                                       fault_clear;
+  logic                                       counter_clear;
+
+  // Counters
+  logic [       COUNTER_W-1:0]                cycle_count_r;
+  logic [       COUNTER_W-1:0]                issue_count_r;
+  logic [NUM_STALL_CAUSES-1:0][COUNTER_W-1:0] stall_count_r;
+
+  // Read values
+  logic [      APB_DATA_W-1:0]                config_value;
+  logic [      APB_DATA_W-1:0]                launch_cfg_value;
+  logic [      APB_DATA_W-1:0]                launch_alloc_value;
+  logic [      APB_DATA_W-1:0]                launch_err_value;
+  logic [      APB_DATA_W-1:0]                fault_status_value;
+
+  // PPROT has no meaning for this block and is left unconnected.
+  logic                                       unused_pprot;
+  assign unused_pprot = ^i_pprot;
+
+  assign access = i_rst_n && i_psel && i_penable;
+  assign o_pready = i_rst_n;
+
+  // Read values
+  always_comb begin
+    config_value = '0;
+    config_value[CONFIG_WARPS_LSB+:8] = 8'(NUM_WARPS);
+    config_value[CONFIG_LANES_LSB+:8] = 8'(NUM_LANES);
+    config_value[CONFIG_BANKS_LSB+:4] = 4'(NUM_BANKS);
+    config_value[CONFIG_COLLECTORS_LSB+:4] = 4'(NUM_COLLECTORS);
+    config_value[CONFIG_DIVERGENCE_BIT] = DIVERGENCE;
+
+    launch_cfg_value = '0;
+    launch_cfg_value[CFG_WARP_LSB+:WARP_W] = launch_warp_r;
+    launch_cfg_value[CFG_CTA_LSB+:CTA_W] = launch_cta_r;
+    launch_cfg_value[CFG_CTA_WARPS_LSB+:CFG_CTA_WARPS_W] = launch_cta_warps_r;
+
+    launch_alloc_value = '0;
+    launch_alloc_value[ALLOC_BASE_LSB+:ALLOC_FIELD_W] = launch_base_r;
+    launch_alloc_value[ALLOC_SIZE_LSB+:ALLOC_FIELD_W] = launch_size_r;
+
+    launch_err_value = '0;
+    launch_err_value[0] = launch_err_valid_r;
+    launch_err_value[LERR_CAUSE_LSB+:3] = launch_err_cause_r;
+    launch_err_value[LERR_WARP_LSB+:WARP_W] = launch_err_warp_r;
+
+    fault_status_value = '0;
+    fault_status_value[0] = fault_valid_r;
+    fault_status_value[FAULT_WARP_LSB+:WARP_W] = fault_warp_r;
+    fault_status_value[FAULT_CAUSE_LSB+:4] = fault_cause_r;
+  end
+
+  // Address decode
+  always_comb begin
+    mapped = 1'b1;
+    read_only = 1'b0;
+    read_data = '0;
+    sel_policy = 1'b0;
+    sel_launch_pc = 1'b0;
+    sel_launch_mask = 1'b0;
+    sel_launch_cfg = 1'b0;
+    sel_launch_alloc = 1'b0;
+    sel_launch_cmd = 1'b0;
+    sel_launch_err = 1'b0;
+    sel_fault_status = 1'b0;
+    sel_counter_ctrl = 1'b0;
+
+    case (i_paddr)
+      ADDR_ID: begin
+        read_only = 1'b1;
+        read_data = BLOCK_ID;
+      end
+      ADDR_CONFIG: begin
+        read_only = 1'b1;
+        read_data = config_value;
+      end
+      ADDR_POLICY: begin
+        sel_policy = 1'b1;
+        read_data  = APB_DATA_W'(policy_r);
+      end
+      ADDR_LAUNCH_PC: begin
+        sel_launch_pc = 1'b1;
+        read_data = APB_DATA_W'(launch_pc_r);
+      end
+      ADDR_LAUNCH_MASK: begin
+        sel_launch_mask = 1'b1;
+        read_data = APB_DATA_W'(launch_mask_r);
+      end
+      ADDR_LAUNCH_CFG: begin
+        sel_launch_cfg = 1'b1;
+        read_data = launch_cfg_value;
+      end
+      ADDR_LAUNCH_ALLOC: begin
+        sel_launch_alloc = 1'b1;
+        read_data = launch_alloc_value;
+      end
+      ADDR_LAUNCH_CMD: begin
+        sel_launch_cmd = 1'b1;
+      end
+      ADDR_LAUNCH_ERR: begin
+        sel_launch_err = 1'b1;
+        read_data = launch_err_value;
+      end
+      ADDR_WARP_STATUS: begin
+        read_only = 1'b1;
+        read_data = APB_DATA_W'(i_warp_state);
+      end
+      ADDR_FAULT_STATUS: begin
+        sel_fault_status = 1'b1;
+        read_data = fault_status_value;
+      end
+      ADDR_FAULT_PC: begin
+        read_only = 1'b1;
+        read_data = APB_DATA_W'(fault_pc_r);
+      end
+      ADDR_FAULT_COUNT: begin
+        read_only = 1'b1;
+        read_data = APB_DATA_W'(fault_count_r);
+      end
+      ADDR_COUNTER_CTRL: begin
+        sel_counter_ctrl = 1'b1;
+      end
+      ADDR_CYCLE_COUNT: begin
+        read_only = 1'b1;
+        read_data = APB_DATA_W'(cycle_count_r);
+      end
+      ADDR_ISSUE_COUNT: begin
+        read_only = 1'b1;
+        read_data = APB_DATA_W'(issue_count_r);
+      end
+      default: begin
+        mapped = 1'b0;
+      end
+    endcase
+
+    for (int k = 0; k < NUM_STALL_CAUSES; k++) begin
+      if (i_paddr == (ADDR_STALL_BASE + APB_ADDR_W'(4 * k))) begin
+        mapped = 1'b1;
+        read_only = 1'b1;
+        read_data = APB_DATA_W'(stall_count_r[k]);
+      end
+    end
+  end
+
+  // Error response
+  // Every mapped offset is word aligned, so an unaligned address also
+  // misses the map. A faulted write has no effect.
+  assign access_error = !mapped || (i_paddr[1:0] != 2'b00)
+      || (i_pwrite && (read_only || (i_pstrb != STRB_FULL)));
+  assign write_ok = access && i_pwrite && !access_error;
+
+  assign o_pslverr = access && access_error;
+  assign o_prdata = (access && !i_pwrite && !access_error) ? read_data : '0;
+
+  // Commands
+  assign o_launch_valid = write_ok && sel_launch_cmd && i_pwdata[0];
+  assign launch_err_clear = write_ok && sel_launch_err && i_pwdata[0];
+  assign fault_clear = write_ok && sel_fault_status && i_pwdata[0];
+  assign counter_clear = write_ok && sel_counter_ctrl && i_pwdata[0];
+
+  // Launch descriptor
+  // Fields wider than the build's descriptor saturate, so an out-of-range
+  // count is still refused rather than wrapping into a legal one.
+  assign o_launch.warp = launch_warp_r;
+  assign o_launch.pc = launch_pc_r;
+  assign o_launch.cta = launch_cta_r;
+  assign o_launch.mask = launch_mask_r;
+
+  if (CTA_COUNT_W >= CFG_CTA_WARPS_W) begin : g_cta_warps_wide
+    assign o_launch.cta_warps = CTA_COUNT_W'(launch_cta_warps_r);
+  end else begin : g_cta_warps_saturate
+    assign o_launch.cta_warps = (launch_cta_warps_r[CFG_CTA_WARPS_W-1:CTA_COUNT_W] != '0)
+        ? '1 : launch_cta_warps_r[CTA_COUNT_W-1:0];
+  end
+
+  if (ALLOC_W >= ALLOC_FIELD_W) begin : g_alloc_wide
+    assign o_launch.base = ALLOC_W'(launch_base_r);
+    assign o_launch.size = ALLOC_W'(launch_size_r);
+  end else begin : g_alloc_saturate
+    assign o_launch.base = (launch_base_r[ALLOC_FIELD_W-1:ALLOC_W] != '0)
+        ? '1 : launch_base_r[ALLOC_W-1:0];
+    assign o_launch.size = (launch_size_r[ALLOC_FIELD_W-1:ALLOC_W] != '0)
+        ? '1 : launch_size_r[ALLOC_W-1:0];
+  end
+
+  assign o_policy = policy_r;
+
+  // Programmed registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      policy_r <= POLICY_GTO;
+      launch_pc_r <= '0;
+      launch_mask_r <= '0;
+      launch_warp_r <= '0;
+      launch_cta_r <= '0;
+      launch_cta_warps_r <= '0;
+      launch_base_r <= '0;
+      launch_size_r <= '0;
+    end else if (write_ok) begin
+      if (sel_policy) begin
+        policy_r <= i_pwdata[0];
+      end
+      if (sel_launch_pc) begin
+        launch_pc_r <= i_pwdata[PC_W-1:0];
+      end
+      if (sel_launch_mask) begin
+        launch_mask_r <= i_pwdata[NUM_LANES-1:0];
+      end
+      if (sel_launch_cfg) begin
+        launch_warp_r <= i_pwdata[CFG_WARP_LSB+:WARP_W];
+        launch_cta_r <= i_pwdata[CFG_CTA_LSB+:CTA_W];
+        launch_cta_warps_r <= i_pwdata[CFG_CTA_WARPS_LSB+:CFG_CTA_WARPS_W];
+      end
+      if (sel_launch_alloc) begin
+        launch_base_r <= i_pwdata[ALLOC_BASE_LSB+:ALLOC_FIELD_W];
+        launch_size_r <= i_pwdata[ALLOC_SIZE_LSB+:ALLOC_FIELD_W];
+      end
+    end
+  end
+
+  // Launch error
+  // The refused warp comes from the descriptor, which holds still while
+  // the command is in its access phase.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      launch_err_valid_r <= 1'b0;
+      launch_err_cause_r <= LERR_NONE;
+      launch_err_warp_r  <= '0;
+    end else if (launch_err_clear) begin
+      launch_err_valid_r <= 1'b0;
+      launch_err_cause_r <= LERR_NONE;
+      launch_err_warp_r  <= '0;
+    end else if (i_launch_error && !launch_err_valid_r) begin
+      launch_err_valid_r <= 1'b1;
+      launch_err_cause_r <= i_launch_error_cause;
+      launch_err_warp_r  <= launch_warp_r;
+    end
+  end
+
+  // Fault record
+  // A fault that arrives with the clear is the first of the new record.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fault_valid_r <= 1'b0;
+      fault_warp_r <= '0;
+      fault_cause_r <= FAULT_NONE;
+      fault_pc_r <= '0;
+      fault_count_r <= '0;
+    end else if (i_fault_valid) begin
+      if (fault_clear || !fault_valid_r) begin
+        fault_valid_r <= 1'b1;
+        fault_warp_r <= i_fault_warp;
+        fault_cause_r <= i_fault_cause;
+        fault_pc_r <= i_fault_pc;
+        fault_count_r <= COUNTER_W'(1);
+      end else if (fault_count_r != '1) begin
+        fault_count_r <= fault_count_r + 1'b1;
+      end
+    end else if (fault_clear) begin
+      fault_valid_r <= 1'b0;
+      fault_warp_r <= '0;
+      fault_cause_r <= FAULT_NONE;
+      fault_pc_r <= '0;
+      fault_count_r <= '0;
+    end
+  end
+
+  // Performance counters
+  // Every cycle goes to the issue counter or to one stall counter.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || counter_clear) begin
+      cycle_count_r <= '0;
+      issue_count_r <= '0;
+      stall_count_r <= '0;
+    end else begin
+      cycle_count_r <= cycle_count_r + 1'b1;
+      if (i_issue_valid) begin
+        issue_count_r <= issue_count_r + 1'b1;
+      end
+      for (int k = 0; k < NUM_STALL_CAUSES; k++) begin
+        if (!i_issue_valid && (i_stall_cause == 3'(k))) begin
+          stall_count_r[k] <= stall_count_r[k] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_pready_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_pready)
+  else $error("cws_apb_regs: PREADY high in reset");
+
+  a_setup_before_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_psel && i_penable) |-> $past(
+      i_psel && !i_penable
+  ))
+  else $error("cws_apb_regs: PENABLE without a setup phase");
+
+  a_setup_then_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_psel && !i_penable) |=> (i_psel && i_penable))
+  else $error("cws_apb_regs: setup phase not followed by an access phase");
+
+  a_stable_in_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_psel && i_penable) |-> ($stable(
+      i_paddr
+  ) && $stable(
+      i_pwrite
+  ) && (!i_pwrite || ($stable(
+      i_pwdata
+  ) && $stable(
+      i_pstrb
+  )))))
+  else $error("cws_apb_regs: address or data changed between setup and access");
+
+  a_slverr_in_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> access)
+  else $error("cws_apb_regs: PSLVERR outside an access phase");
+
+  a_launch_single_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_launch_valid |=> !o_launch_valid)
+  else $error("cws_apb_regs: launch pulse longer than one cycle");
+
+  a_launch_answered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_launch_valid == (i_launch_accept ^ i_launch_error))
+  else $error("cws_apb_regs: launch answer does not match the command");
+
+  a_issue_or_stall :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue_valid != i_stall_valid)
+  else $error("cws_apb_regs: cycle is neither exactly an issue nor a stall");
+
+  a_stall_cause_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_stall_valid |-> (i_stall_cause < 3'(NUM_STALL_CAUSES)))
+  else $error("cws_apb_regs: stall cause out of range");
+
+  a_fault_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fault_valid_r == (fault_count_r != '0))
+  else $error("cws_apb_regs: fault valid and fault count disagree");
+
+  a_launch_err_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      launch_err_valid_r == (launch_err_cause_r != LERR_NONE))
+  else $error("cws_apb_regs: launch error bit and cause disagree");
+`endif
 
 endmodule
