@@ -1,0 +1,404 @@
+Cuyuni-WS microarchitecture
+===========================
+
+Cuyuni-WS is the issue stage of one shader-core sub-partition. Decoded
+micro-ops wait in per-warp buffers, the scheduler issues one warp per cycle
+into an operand collector, the collector reads its sources from four
+single-port register-file banks, and dispatch sends the micro-op with 32
+lanes of operands to the ALU, FMA, SFU or LSU port. Results come back through
+writeback into the banks and release the scoreboard. Control micro-ops
+(branch, reconvergence, exit, CTA barrier) never leave the block. The
+divergence unit resolves them and tells the front end where each warp fetches
+next.
+
+This document explains how the block works inside. What is seen at the ports
+and registers is specified in the interface specification (``interface.rst``),
+and the findings of the design review are in ``design_review.rst``.
+
+Sizes
+-----
+
+Every unit reads its sizes from ``cws_pkg``. One define selects the size for
+the whole block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Full size
+     - Layout (``CWS_SIZE_LAYOUT``)
+     - Proofs (``CWS_SIZE_PROOF``)
+   * - ``NUM_WARPS``
+     - 16
+     - 8
+     - 4
+   * - ``NUM_LANES``
+     - 32
+     - 16
+     - 4
+   * - ``NUM_BANKS``
+     - 4
+     - 4
+     - 2
+   * - ``NUM_COLLECTORS``
+     - 8
+     - 8
+     - 2
+   * - ``BANK_ROWS``
+     - 128
+     - 128
+     - 16
+
+Three sources per micro-op, eight scoreboard entries per warp, four
+write-buffer entries per bank, an ALU latency of 4 and an FMA latency of 6 are
+fixed. The top parameter ``DIVERGENCE`` selects the stack build or the barrier
+build. Only the stack build exists today.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Module
+     - Job
+   * - ``cws_pkg``
+     - Sizes, the micro-op and port structs, and the enums for units,
+       opcodes, events, fault causes and stall causes.
+   * - ``cws_uop_buffer``
+     - Two entries per warp. At fill it turns R255 into a zero source or no
+       destination, precomputes each operand's bank and row, and flags
+       register-range, unit and opcode faults.
+   * - ``cws_warp_table``
+     - Warp states, launch checks, register allocation, CTA records and the
+       CTA barrier, drain after exit and fault, and the event channel.
+   * - ``cws_scheduler``
+     - Registered eligibility, the greedy-then-oldest and loose round-robin
+       pick, collector choice, issue faults and the stall cause.
+   * - ``cws_scoreboard``
+     - Eight entries per warp with a pending-write flag and a pending-read
+       count.
+   * - ``cws_collector``
+     - Eight collectors of three operand slots, the bank-to-slot crossbar,
+       collector ages and the reuse copies.
+   * - ``cws_bank_arbiter``
+     - One read grant per bank per cycle, oldest collector first.
+   * - ``cws_rf_bank``
+     - One bank: the RAM, its four-entry write buffer, forwarding and
+       read-modify-write drains.
+   * - ``cws_dispatch``
+     - Oldest-ready dispatch with the memory and control ordering rules, the
+       port registers, the reservation shift register and the write-buffer
+       credits.
+   * - ``cws_writeback``
+     - Fixed-latency result capture, the variable-latency result queue, the
+       single register-file write per cycle, and per-warp in-flight counts.
+   * - ``cws_div_stack``
+     - The stack build's divergence unit.
+   * - ``cws_apb_regs``
+     - The APB4 register block.
+   * - ``cws_sram_1rw``
+     - The RAM wrapper. Arrays over 4,096 bits become ASAP7 macros, smaller
+       ones flops.
+
+Pipeline
+--------
+
+An issued micro-op with no conflict moves through these stages. Cycle ``t``
+is the issue cycle, and ``L`` is 4 for the ALU and 6 for the FMA.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 10 78
+
+   * - Cycle
+     - Stage
+     - Work
+   * - t
+     - IS
+     - The scheduler picks a warp from its registered eligibility. The buffer
+       pops the head, the scoreboard allocates entries and the micro-op is
+       written into a free collector with its precomputed banks and rows.
+   * - t+1
+     - RA
+     - The bank arbiters grant one access per bank. A granted read addresses
+       the RAM, and any buffered lanes of that row are captured.
+   * - t+2
+     - RD
+     - RAM data merged with the captured lanes crosses into the collector
+       slots. Dispatch picks the oldest collector whose operands are present
+       or arriving and loads the port register straight from the bank buses.
+   * - t+3
+     - DS
+     - Port valid is high. This is the dispatch cycle.
+   * - t+3+L
+     - WB0
+     - A fixed-latency result arrives and is registered with its booked
+       slot.
+   * - t+4+L
+     - WB1
+     - The result enters its bank's write buffer, the scoreboard entry is
+       released and matching reuse copies are invalidated.
+
+A micro-op that depends on the result can issue at ``t+5+L``, because the
+scoreboard treats an entry released in the current cycle as already free when
+it computes the next cycle's eligibility.
+
+Issue
+-----
+
+Checking a warp's head against its scoreboard, counting free entries, picking
+among 16 warps and steering the micro-op does not fit in one 2.5 ns cycle. We
+therefore compute each warp's eligibility one cycle ahead and register it.
+For the warp that issues in the current cycle the next head is the buffer's
+second entry, so the second entry is checked against the scoreboard and
+against the first entry (no read of the first entry's destination, no write
+to the same register, no write to one of the first entry's sources). One warp
+can therefore issue on consecutive cycles when its micro-ops are independent.
+
+Greedy-then-oldest keeps the last issuing warp while it stays eligible and
+otherwise takes the eldest warp by launch order. Loose round-robin takes the
+first eligible warp after the last issuer. The policy register is read by
+every pick, so a write takes effect from the next pick.
+
+A head with a fault flag never issues. The scheduler reports it to the warp
+table, which flushes the warp's buffer and drains the warp.
+
+Register file
+-------------
+
+The register file has ``NUM_BANKS`` single-port banks of ``BANK_ROWS`` rows,
+and each row is one register of one warp (``NUM_LANES`` x 32 bits). A warp
+``w`` owns the physical registers ``base .. base+size-1``, where base and size
+are multiples of eight. Register ``r`` lives in bank ``(r + w) mod NUM_BANKS``
+at row ``(base + r) / NUM_BANKS``. Because base is a multiple of the bank
+count, each group of four physical registers belongs to one warp, and the
+rotation by ``w`` keeps the mapping one to one. With the default allocation
+of 32 registers for each of 16 warps, consecutive registers of a warp sit in
+consecutive banks, and the same register of neighbouring warps also sits in
+different banks.
+
+Write buffer
+~~~~~~~~~~~~
+
+The RAM has no write mask, so a write with a partial lane mask needs a
+read-modify-write. Each bank therefore has a four-entry write buffer holding
+row, lane mask and data. A write to a row that is already buffered merges
+into that entry, so a row is buffered at most once.
+
+A read of a row whose entry has a full mask is served from the buffer and
+leaves the RAM free to drain in the same cycle. The buffered data is captured
+at RA, so a drain of that very entry cannot lose it. A read of a partly
+buffered row reads the RAM and merges the captured lanes at the bank's
+output. Drains use cycles in which no read needs the RAM. When entries plus
+bookings reach four the drain becomes urgent and the arbiter grants no read
+to that bank.
+
+A partial entry drains in two steps. The first reads the RAM, and the next
+cycle fills only the lanes that no write has covered, after which the entry
+is full. The second step writes the full entry. A write that merges into the
+entry between the steps is kept, and a write that merges in the very cycle
+of the RAM write keeps the entry for another drain.
+
+Write credits
+~~~~~~~~~~~~~
+
+Fixed-latency results cannot wait. When dispatch sends an ALU or FMA micro-op
+with a destination it books the writeback slot ``L`` cycles ahead in the
+reservation shift register and one entry in the destination bank's write
+buffer. A micro-op that cannot book both stays in its collector. The
+variable-latency queue writes only in a cycle with no fixed-latency write and
+only into a bank with a free, unbooked entry. A booking and a variable write
+into one bank in the same cycle are both counted, so a bank never holds more
+than four.
+
+When the queue's head has waited 16 cycles, dispatch stops booking until the
+head has been written. The head then needs at most the 7 cycles for the
+bookings in flight to retire and the urgent drains to free an entry.
+
+Operand collectors and crossbar
+-------------------------------
+
+A collector holds one micro-op and three operand slots. Each slot knows its
+bank from the fill-time decode and loads from that bank's read bus, so every
+slot has one 4:1 multiplexer and a collector can receive all three operands
+in one cycle. A source of R255 clears the slot instead of reading it. One
+grant serves every slot of the collector that waits for the same bank and
+row.
+
+We sized the crossbar with the cost model for multiplexer networks in
+"A Hybrid Transport/Control Operation Triggered Architecture" (section 3,
+Network and Operations). The cost of a network input grows with
+``2^ceil(log2 m + 1)`` for ``m`` sources, and section 6 (Results) finds that
+connectivity costs more than parallelism. The read crossbar has 24 slot
+inputs with ``m = 4``, which is 24 x 8 = 192 cost units per bit. Adding
+forwarding or a zero source at each slot would make ``m = 5`` and double it
+to 384, so forwarding is merged once per bank and R255 clears the slot. The
+dispatch multiplexer is one 8:1 network shared by the four port registers, at
+3 x 16 = 48 units per bit, where one per port would cost 192. Eight
+collectors are about twice the Little's-law need of 0.8 FMA micro-ops per
+cycle held about five cycles, and sixteen would double the read crossbar.
+
+Reuse
+~~~~~
+
+The reuse flag keeps an operand in its slot after dispatch, tagged with warp
+and register, for the warp's next micro-op. This is the hold mode of an input
+register in the same paper (section 2.2.4, Hold Mode), applied to a
+collector slot. The scheduler sends the warp's next micro-op to the
+collector holding its reuse copies when that collector is free. A source
+that matches the tag in the same slot position then needs no read.
+
+Each slot has a reuse-valid bit apart from its operand. A write to the tagged
+register clears the bit even while the operand is still held for the waiting
+micro-op, which keeps it. The bit also clears when the warp issues into
+another collector and when the warp launches, exits or faults, so a stale
+copy never reaches a later micro-op or a relaunched warp.
+
+Dispatch
+--------
+
+Dispatch picks the oldest collector whose operands are present or arriving
+in the cycle, one per cycle for the whole block, so dispatch across
+collectors is out of order. Memory order needs two more rules. An LSU
+micro-op dispatches only when no older LSU micro-op of its warp is still in a
+collector. A control micro-op dispatches only when no other micro-op of its
+warp is in a collector, and a BAR also waits until every LSU micro-op of its
+warp has returned its completion, so another warp released by the barrier
+cannot read memory ahead of this warp's stores.
+
+The ALU and FMA port registers pulse valid for one cycle and have no ready.
+The SFU and LSU port registers hold the micro-op until the unit takes it.
+Control micro-ops go to the divergence unit through an internal valid/ready
+port, with the branch condition of each lane taken from source 0.
+
+Scoreboard
+----------
+
+Each warp has eight entries. At issue the destination gets an entry with its
+pending-write flag set, and each source read from a bank gets an entry with
+its pending-read count raised, both sharing an entry that already holds the
+same register. A source's count drops when its data is captured in the
+collector, and the pending-write flag clears at WB1. An entry is free when
+both are clear.
+
+A head is blocked by a read of a register with a pending write, a write to a
+register with a pending write, or a write to a register with pending reads.
+The last rule keeps a short-latency write from overtaking an older
+micro-op whose operand is still waiting in a collector. The free-entry check
+counts one entry for the destination and each source, without looking for
+entries to share, so it is conservative by at most a few entries.
+
+Writeback
+---------
+
+Writeback registers each fixed-latency result with its booked slot and checks
+that the warp and destination returned by the unit match the booking. The
+result is written under the booked lane mask. SFU and LSU results enter one
+queue with ready, carrying the lane mask that the unit echoes, and are
+written under that mask. Stores return a completion with no destination,
+which leaves the queue without a write. There is one register-file write per
+cycle.
+
+Writeback also counts each warp's micro-ops in flight, from issue to their
+write, completion or resolution. A draining warp becomes idle when its count
+reaches zero.
+
+Warp table and events
+---------------------
+
+A warp is idle, active, waiting at a CTA barrier, or draining. A launch from
+the APB block is checked (busy warp, allocation past the register file, CTA
+warp count of zero or above ``NUM_WARPS``, a CTA whose warps are all
+launched already) and either
+refused with a sticky error or accepted. Each CTA record holds its expected
+warp count, the launched, exited and arrived counts. The barrier releases
+when the arrived count equals the expected count less the exited count, so
+it cannot release before the whole CTA has been launched. A warp that faults
+counts as exited once it has drained, and the barrier is checked again then.
+
+Each warp has one pending-event register, because a warp waits for at most
+one event at a time. The registers drain round-robin at one event per cycle,
+so a barrier release of 16 warps in the same cycle as a fault loses nothing.
+
+Divergence, stack build
+-----------------------
+
+Each warp has an active mask and a live mask in flops and an eight-entry
+stack of ``{pc, mask}`` entries in one RAM shared by all warps, with each
+entry's kind (reconvergence or divergent path) in flops.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Micro-op
+     - Effect
+   * - SSY
+     - Pushes a reconvergence entry with the immediate post-dominator pc and
+       the active mask.
+   * - BRA
+     - A uniform branch pushes nothing. A divergent forward branch pushes the
+       not-taken path and runs the taken path. A divergent backward branch
+       pushes the taken path and runs the fall-through path.
+   * - SYNC
+     - Pops. The new active mask is the entry's mask ANDed with the live
+       mask, and an empty result pops again, one entry per cycle.
+   * - EXIT
+     - Removes the active threads from the live mask. With live threads left
+       it pops like SYNC, otherwise the warp drains and exits.
+   * - BAR
+     - The warp arrives at its CTA barrier.
+
+The backward-branch rule matters for loops. With ``SSY X; L: body; BRA p, L;
+SYNC; X`` and threads that leave after different trip counts, pushing the
+not-taken path would leave one entry for each exit and overflow after seven.
+Pushing the loop path instead lets the leaving threads reach SYNC at once and
+pop back into the loop, so the depth stays at two.
+
+A push onto a full stack, a pop of an empty stack, and a SYNC whose top entry
+is a divergent path with no reconvergence entry below it are precise faults.
+The faulting micro-op changes nothing.
+
+Divergence, barrier build
+-------------------------
+
+The barrier build is specified but not yet built. It keeps 16
+convergence-barrier masks per warp, a pc per thread and a per-thread state,
+and a regroup sequencer picks one thread group at a time. The interface
+specification fixes the election rule (the search starts after the
+previously elected thread), the rule that concurrently live paths use
+different barrier numbers, and the deadlock fault.
+
+Budgets
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Budget
+   * - Bank accesses
+     - ALU work uses two reads and one write per micro-op, 2.8 of 4 bank
+       cycles at 0.92 issue per cycle. FMA work uses three reads and one
+       write, 3.2 of 4 at 0.80.
+   * - Collectors
+     - Three cycles of occupancy with no conflict, so about three of eight
+       are busy at 0.92.
+   * - Scoreboard
+     - One micro-op needs at most four entries, so two always fit.
+   * - Writeback
+     - One register-file write per cycle matches one issue per cycle.
+   * - Clock
+     - Each stage is one 2.5 ns cycle. The longest paths are expected in the
+       IS pick and in the RD path (RAM output, merge, crossbar, dispatch
+       multiplexer).
+   * - Flops at full size
+     - About 25 k in collector slots, 17 k in write buffers, 12 k in port
+       registers, 6 k in micro-op buffers and 5 k in result capture and
+       queues.
+   * - Writeback slots
+     - ALU and FMA bookings can collide in mixed code. Dispatch then takes
+       another ready collector. Neither performance target mixes the two.
