@@ -1,0 +1,2 @@
+rtl/macros/fakeram7_128x64.sv
+rtl/macros/fakeram7_256x32.sv
