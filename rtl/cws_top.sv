@@ -329,6 +329,8 @@ module cws_top
 
   // Bank arbiter
   cws_bank_arbiter u_bank_arbiter (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
     .i_req         (coll_req),
     .i_req_row     (coll_req_row),
     .i_older       (coll_older),
