@@ -1,0 +1,50 @@
+# Synthesis and timing of the stack build on ASAP7 (make synth)
+
+SYNTH_SCRIPT := tools/synth.tcl
+SYNTH_REPORT := tools/synth_report.sh
+
+# Design and size: SYNTH_SIZE=layout gives the reduced layout size
+SYNTH_TOP ?= cws_top
+SYNTH_FILE_LIST ?= rtl/cws_stack.f
+SYNTH_SDC ?= syn/constraints.sdc
+SYNTH_RESET ?= i_rst_n
+SYNTH_SIZE ?= full
+SYNTH_DEFINES_full := CWS_ASAP7_MACROS
+SYNTH_DEFINES_layout := CWS_ASAP7_MACROS CWS_SIZE_LAYOUT
+SYNTH_DIR = build/synth/$(SYNTH_SIZE)
+
+# Slow corner of the platform, RVT, macros last
+ASAP7_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYNTH_CELL_LIBS := \
+  asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+SYNTH_MACRO_LIBS := fakeram7_128x64.lib fakeram7_256x32.lib
+SYNTH_LIBS = $(addprefix $(ASAP7_LIB_DIR)/,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS))
+SYNTH_DONT_USE ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+SYNTH_THREADS ?= $(shell nproc)
+SYNTH_EFFORT ?= 2
+SYNTH_PATH_COUNT ?= 20
+
+.PHONY: synth
+
+synth:
+	@command -v $(SYNTHESIS) >/dev/null 2>&1 || { echo "synth: $(SYNTHESIS) is not on PATH" >&2; exit 1; }
+	@[ -n "$(SYNTH_DEFINES_$(SYNTH_SIZE))" ] || { echo "synth: unknown size '$(SYNTH_SIZE)' (full or layout)" >&2; exit 1; }
+	@for lib in $(SYNTH_LIBS); do \
+	  [ -f $$lib ] || { echo "synth: library $$lib not found (is FLOW_HOME set?)" >&2; exit 1; }; \
+	done
+	@rm -rf $(SYNTH_DIR) && mkdir -p $(SYNTH_DIR)
+	@echo "synth: $(SYNTH_SIZE) size, log in $(SYNTH_DIR)/synth.log"
+	@start=$$(date +%s); \
+	SYNTH_TOP='$(SYNTH_TOP)' SYNTH_FILE_LIST='$(SYNTH_FILE_LIST)' \
+	SYNTH_DEFINES='$(SYNTH_DEFINES_$(SYNTH_SIZE))' SYNTH_LIBS='$(SYNTH_LIBS)' \
+	SYNTH_DONT_USE='$(SYNTH_DONT_USE)' SYNTH_SDC='$(SYNTH_SDC)' SYNTH_RESET='$(SYNTH_RESET)' \
+	SYNTH_THREADS='$(SYNTH_THREADS)' SYNTH_EFFORT='$(SYNTH_EFFORT)' \
+	SYNTH_PATH_COUNT='$(SYNTH_PATH_COUNT)' SYNTH_OUT='$(SYNTH_DIR)' \
+	  $(SYNTHESIS) --run-record $(SYNTH_DIR)/run.json $(SYNTH_SCRIPT) >$(SYNTH_DIR)/synth.log 2>&1 \
+	  || { tail -n 20 $(SYNTH_DIR)/synth.log >&2; echo "synth: FAILED, see $(SYNTH_DIR)/synth.log" >&2; exit 1; }; \
+	bash $(SYNTH_REPORT) $(SYNTH_DIR) $(SYNTH_DIR)/synth.log $$(( $$(date +%s) - start ))

@@ -1,0 +1,115 @@
+# Synthesis of the issue stage on ASAP7, run by gatesyn from tools/synth.mk
+
+# Settings from the make include
+proc setting {name} {
+  if {![info exists ::env($name)] || $::env($name) eq ""} {
+    puts stderr "synth.tcl: $name is not set"
+    exit 2
+  }
+  return $::env($name)
+}
+
+set top       [setting SYNTH_TOP]
+set file_list [setting SYNTH_FILE_LIST]
+set defines   [setting SYNTH_DEFINES]
+set libraries [setting SYNTH_LIBS]
+set dont_use  [setting SYNTH_DONT_USE]
+set sdc_file  [setting SYNTH_SDC]
+set reset     [setting SYNTH_RESET]
+set threads   [setting SYNTH_THREADS]
+set effort    [setting SYNTH_EFFORT]
+set out       [setting SYNTH_OUT]
+set path_count [setting SYNTH_PATH_COUNT]
+
+# Sources, one a line in the file list
+set sources {}
+set handle [open $file_list r]
+foreach line [split [read $handle] "\n"] {
+  set line [string trim $line]
+  if {$line eq "" || [string match "#*" $line] || [string match "//*" $line]} {
+    continue
+  }
+  lappend sources $line
+}
+close $handle
+
+# Libraries, the macros last
+foreach library $libraries {
+  read_liberty $library
+}
+set_dont_use $dont_use
+set_thread_count $threads
+
+# Design
+set rtl_options [list -top $top]
+foreach define $defines {
+  lappend rtl_options -define $define
+}
+read_rtl {*}$rtl_options {*}$sources
+set_reset_inputs $reset
+set_design_rules -no_loops -same_polarity
+read_sdc $sdc_file
+
+synthesize -effort $effort
+write_netlist $out/$top.v
+
+# Figures
+report_results > $out/results.txt
+report_wns -digits 1 > $out/wns.txt
+report_tns -digits 1 > $out/tns.txt
+report_cell_usage > $out/cells.txt
+report_estimate -path_count 4 > $out/estimate.txt
+report_check_types -max_slew -max_capacitance -max_fanout -violators > $out/drv.txt
+
+set flops [llength [all_registers -cells -edge_triggered]]
+set latches [llength [all_registers -cells -level_sensitive]]
+set macros 0
+foreach cell [get_cells *] {
+  if {[get_property $cell is_macro]} {
+    incr macros
+  }
+}
+set handle [open $out/registers.txt w]
+puts $handle "flops $flops"
+puts $handle "latches $latches"
+puts $handle "macros $macros"
+close $handle
+
+# Worst paths, whole and one line each
+report_checks -path_count $path_count -digits 1 > $out/paths.txt
+report_checks -path_count 1000 -slack_max 0 -format end -digits 1 > $out/failing_ends.txt
+
+# Issue pick, into and out of the scheduler's registers
+set scheduler [get_cells u_scheduler.*]
+report_checks -from $scheduler -path_count 5 -digits 1 > $out/path_issue_pick.txt
+set registers [all_registers -cells]
+report_checks -from $registers -to $scheduler -path_count 5 -digits 1 > $out/path_issue_pick_in.txt
+
+# Operand read, from the bank macros on, and from the collectors into the
+# port registers
+set banks {}
+foreach cell [get_cells g_bank*] {
+  if {[get_property $cell is_macro]} {
+    lappend banks $cell
+  }
+}
+set collectors [get_cells u_collector.*]
+set port_registers [get_cells u_dispatch.*]
+report_checks -to $banks -path_count 5 -digits 1 > $out/path_bank_request.txt
+report_checks -from $banks -path_count 5 -digits 1 > $out/path_operand_read.txt
+report_checks -from $collectors -to $port_registers -path_count 5 -digits 1 > $out/path_operand_dispatch.txt
+
+# From the ports
+report_checks -from [all_inputs] -path_count 5 -digits 1 > $out/path_inputs.txt
+
+# Worst path into each unit, by the first level of the register names
+set units [dict create]
+foreach cell $registers {
+  set unit [lindex [split [get_full_name $cell] .] 0]
+  dict lappend units $unit $cell
+}
+set handle [open $out/path_units.txt w]
+close $handle
+foreach unit [lsort [dict keys $units]] {
+  report_checks -to [dict get $units $unit] -path_count 1 -digits 1 >> $out/path_units.txt
+}
