@@ -320,7 +320,7 @@ module cws_collector
             issue_sel[d] |=> !busy_r[c] || o_older[c][d]);
 
         for (genvar e = 0; e < NUM_COLLECTORS; e++) begin : g_triple_check
-          if ((e != c) && (e != d)) begin : g_distinct
+          if ((e != c) && (e != d)) begin : g_distinct_triple
             a_age_transitive :
             assert property (@(posedge i_clk) disable iff (!i_rst_n)
                 busy_r[c] && busy_r[d] && busy_r[e] && o_older[c][d] && o_older[d][e]
