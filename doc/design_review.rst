@@ -1,0 +1,196 @@
+Cuyuni-WS design review
+=======================
+
+Before design work started, reviewers who had no part in the architecture
+worked concrete cases through it: operations that meet on the same state,
+full queues, and errors and resets in mid-operation. They also recomputed its
+budgets. Each finding below comes with its failing case, and the architecture
+was fixed where the table says so. A second review found the last six rows.
+
+The last column names the test or run that covers each case. A test marked
+planned is not written yet, and a run marked not yet run has not been run.
+The barrier build is not built yet, so its rows have no test that can run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 32 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - 1
+     - Out-of-order dispatch reorders one warp's memory operations. A store
+       waits on a bank conflict while a younger load of the same address is
+       ready and dispatches first. A BAR with no operands dispatches ahead of
+       an older store still in a collector.
+     - high
+     - An LSU micro-op dispatches only when no older LSU micro-op of its warp
+       is in a collector. A control micro-op dispatches only when no other
+       micro-op of its warp is in a collector. The LSU keeps one warp's
+       requests in order.
+     - ``lsu_order_bank_conflict`` and ``bar_after_store_lsu_stalled``
+       (planned)
+   * - 2
+     - SFU and LSU results carried no lane mask. A load issued with lanes 0
+       to 15 active returns 32 lanes and overwrites the values of the stacked
+       threads.
+     - high
+     - SFU and LSU results carry the dispatched mask back. ALU and FMA writes
+       take the mask from the booked slot.
+     - ``divergent_loads_and_sfu`` (planned)
+   * - 3
+     - A reuse copy survives a younger write. A load with reuse on R2 waits
+       in its collector while a younger IADD to R2 issues elsewhere and
+       writes back. The load then dispatches and its stale R2 becomes the
+       reuse copy. A relaunched warp can also hit an old tag.
+     - high
+     - Each slot has a reuse-valid bit, cleared by any write to the tagged
+       register, when the warp issues into another collector, and at launch,
+       exit and fault.
+     - ``reuse_stale_after_write`` and ``reuse_after_relaunch`` (planned)
+   * - 4
+     - A partial EXIT in the stack build had no defined outcome. Lanes 0 to
+       15 exit on one path while lanes 16 to 31 wait on the stack, and the
+       warp either runs with an empty mask or stops with live threads.
+     - high
+     - An EXIT that leaves live threads pops as SYNC does and resumes at the
+       popped pc.
+     - ``partial_exit_divergent`` (planned), in both builds
+   * - 5
+     - Barrier build. An EXIT that completes a convergence barrier or a CTA
+       arrival is never noticed. One group parks at BSYNC B0, the other group
+       exits, and the warp hangs.
+     - high
+     - Whenever the group cannot continue, the barriers named by parked
+       threads and the CTA arrival are checked again. No runnable thread
+       outside a CTA barrier is a deadlock fault.
+     - ``barrier_exit_completes_bsync`` and ``barrier_deadlock_fault``
+       (planned, barrier build)
+   * - 6
+     - Barrier build. The 64-slot yield elects the spinning group again.
+       Thread 1 holds a lock, the others spin at one pc, and the rotation
+       wraps back to a spinner, so the holder never runs.
+     - high
+     - A yielding group is elected again only when no thread at another pc
+       is ready.
+     - ``barrier_spin_lock`` (planned, barrier build) and a progress proof at
+       the proof size (not yet run)
+   * - 7
+     - R255 failed the allocation check and leaked a write credit.
+       ``MOV R1, RZ`` faults under the default allocation, and a write to
+       R255 books a credit that is never returned, which hangs the bank.
+     - high
+     - At fill R255 becomes a zero source or no destination, and it takes no
+       scoreboard entry, booking or credit.
+     - ``r255_sources_and_destination`` (planned), long enough to use every
+       credit many times
+   * - 8
+     - A full-mask write-buffer hit can lose its data to a drain in the same
+       cycle, because the hit was looked up again one stage after the entry
+       drained.
+     - medium
+     - The buffered data is captured when the read is granted.
+     - ``read_after_writeback_busy_bank`` (planned)
+   * - 9
+     - A write that merges into a partial entry between the read and the
+       write of its read-modify-write drain is lost when the drain writes the
+       older data.
+     - medium
+     - The RAM data fills only lanes that no write has covered.
+     - Unit test of the bank with back-to-back partial writes to one row
+       during a drain (planned)
+   * - 10
+     - The 16-cycle anti-starvation rule frees a writeback slot but not a
+       write-buffer entry, so a load whose bank is kept full by ALU bookings
+       still starves.
+     - medium
+     - After 16 cycles dispatch stops booking both slots and entries in the
+       bank of the waiting result until it is written.
+     - ``load_under_alu_stream_one_bank`` (planned) and an assertion on the
+       bound
+   * - 11
+     - A faulted warp's second buffer entry was not flushed and idle warps
+       did not hold ready low, so a relaunched warp can issue a leftover
+       micro-op.
+     - medium
+     - Buffers are flushed at launch, exit and fault, and ready is low for
+       idle and draining warps.
+     - ``fault_full_buffer_relaunch`` (planned)
+   * - 12
+     - The issue pick does not fit in 2.5 ns. Scoreboard compare, entry
+       counting, the pick over 16 warps and the micro-op multiplexer are
+       about 26 logic levels.
+     - medium
+     - Eligibility is registered one cycle ahead from both buffer entries,
+       and the issuing warp's second entry is checked against its first.
+     - ``make synth`` timing of the issue path (not yet run) and
+       ``gto_back_to_back_issue`` (planned)
+   * - 13
+     - The event channel has no ready and no priority, so a FAULT and a
+       RESUME in one cycle lose one event and hang a warp.
+     - medium
+     - One pending-event register per warp, sent round-robin.
+     - ``cta_release_with_fault_and_branch`` (planned), 16 warps released
+       together with a fault and a branch resolution in the same cycle
+   * - 14
+     - The layout at 8 warps and 16 lanes is about 110,000 cells, above the
+       40,000 cells at which a block may be split.
+     - medium
+     - No split. The layout size is fixed at 8 warps and 16 lanes, and the
+       router takes a block of this size whole. The architecture states the
+       estimate.
+     - ``make pnr`` (not yet run)
+   * - 15
+     - Mixed ALU and FMA code loses writeback slots when a 6-cycle booking
+       blocks a later 4-cycle one.
+     - low
+     - None. Neither throughput target mixes the two, and dispatch takes
+       another ready collector. The loss is a known limitation.
+     - Mixed-work throughput in ``perf_mixed_alu_fma`` (planned)
+   * - 16
+     - A CTA barrier did not make one warp's stores visible to another
+       warp's loads. A warp stores, reaches BAR and is released while its
+       store is still in the LSU, and a load of another warp reads the old
+       value.
+     - high
+     - Stores return a completion on the LSU result port. A BAR dispatches
+       only when its warp has no LSU micro-op outstanding.
+     - ``bar_store_visibility`` (planned)
+   * - 17
+     - A loop with varying trip counts overflowed the reconvergence stack,
+       because each divergent backward branch pushed another entry.
+     - high
+     - A divergent backward branch pushes the taken path and runs the
+       fall-through path.
+     - ``loop_varying_trip_counts`` (planned)
+   * - 18
+     - Barrier build. The thread-group election rule was ambiguous, and one
+       reading of it starves a lock holder.
+     - high
+     - The next search starts after the previously elected thread, which is
+       stored per warp. Not built yet.
+     - ``barrier_election_lock_holder`` (planned, barrier build)
+   * - 19
+     - Barrier build. BSSY could overwrite a convergence barrier that
+       another group still uses.
+     - medium
+     - Software rule that paths live at the same time use different barrier
+       numbers, and a precise fault ``FAULT_BARRIER_CLASH`` when they do not.
+       Not built yet.
+     - ``barrier_bssy_clash`` (planned, barrier build)
+   * - 20
+     - A faulted warp left the rest of its CTA waiting at the barrier.
+     - high
+     - A faulted warp counts as exited once it has drained, and the barrier
+       is evaluated again then.
+     - ``cta_barrier_after_fault`` (planned)
+   * - 21
+     - A load result from before a reset could be written into a relaunched
+       warp.
+     - high
+     - The specification requires execution units to share the block's reset
+       and never to return a result for a dispatch made before it. The
+       testbench resets its units with the block.
+     - ``reset_with_loads_in_flight`` (planned)
