@@ -1,20 +1,368 @@
+// Per-warp scoreboards
+//
+// Each warp has SB_ENTRIES entries, each naming one register with a
+// pending-write flag and a count of reads still waiting in collectors. We
+// compare both buffer entries of every warp against its entries each cycle
+// and report RAW, WAW, WAR and entry-count blocks for the scheduler's
+// eligibility register. The allocation plan for every warp's head is built
+// from the same compares, so an issue only selects which warp's plan is
+// written and the compares stay off the issue pick path.
+
 module cws_scoreboard
   import cws_pkg::*;
 (
-  input  logic                                 i_clk,
-  input  logic                                 i_rst_n,
-  input  logic [NUM_WARPS-1:0]                 i_clear,
-  input  ibuf_entry_t [NUM_WARPS-1:0]          i_head,
-  input  ibuf_entry_t [NUM_WARPS-1:0]          i_second,
-  output logic [NUM_WARPS-1:0]                 o_head_blocked,
-  output logic [NUM_WARPS-1:0]                 o_second_blocked,
-  input  logic                                 i_issue_valid,
-  input  issue_t                               i_issue,
-  input  reg_release_t [NUM_COLLECTORS*NUM_SRCS-1:0] i_read_release,
-  input  reg_release_t                         i_write_release
+    input  logic                                       i_clk,
+    input  logic                                       i_rst_n,
+    input  logic         [              NUM_WARPS-1:0] i_clear,
+    input  ibuf_entry_t  [              NUM_WARPS-1:0] i_head,
+    input  ibuf_entry_t  [              NUM_WARPS-1:0] i_second,
+    output logic         [              NUM_WARPS-1:0] o_head_blocked,
+    output logic         [              NUM_WARPS-1:0] o_second_blocked,
+    input  logic                                       i_issue_valid,
+    input  issue_t                                     i_issue,
+    input  reg_release_t [NUM_COLLECTORS*NUM_SRCS-1:0] i_read_release,
+    input  reg_release_t                               i_write_release
 );
 
-  assign o_head_blocked = '1;
-  assign o_second_blocked = '1;
+  localparam int NUM_OPS = NUM_SRCS + 1;
+  localparam int NUM_READ_RELEASES = NUM_COLLECTORS * NUM_SRCS;
+  localparam int READS_W = $clog2(NUM_READ_RELEASES + 1);
+  localparam int COUNT_W = $clog2(SB_ENTRIES + 1);
+  localparam int NEED_W = $clog2(2 * NUM_OPS + 1);
+  localparam int OP_IDX_W = $clog2(NUM_OPS + 1);
+  localparam int INC_W = $clog2(NUM_SRCS + 1);
+
+  // Entry state
+  logic [        NUM_WARPS-1:0][SB_ENTRIES-1:0][            REG_W-1:0] reg_r;
+  logic [        NUM_WARPS-1:0][SB_ENTRIES-1:0][            REG_W-1:0] reg_nxt;
+  logic [        NUM_WARPS-1:0][SB_ENTRIES-1:0]                        write_r;
+  logic [        NUM_WARPS-1:0][SB_ENTRIES-1:0]                        write_nxt;
+  logic [        NUM_WARPS-1:0][SB_ENTRIES-1:0][          READS_W-1:0] reads_r;
+  logic [        NUM_WARPS-1:0][SB_ENTRIES-1:0][          READS_W-1:0] reads_nxt;
+
+  // Release decode
+  logic [NUM_READ_RELEASES-1:0][ NUM_WARPS-1:0]                        read_release_warp;
+  logic [        NUM_WARPS-1:0]                                        write_release_warp;
+
+  // Per-warp results kept for the assertions
+  logic [        NUM_WARPS-1:0]                                        alloc_room;
+  logic [        NUM_WARPS-1:0][SB_ENTRIES-1:0]                        entry_valid;
+  logic [        NUM_WARPS-1:0][SB_ENTRIES-1:0]                        write_release_hit;
+  logic [        NUM_WARPS-1:0][SB_ENTRIES-1:0][NUM_READ_RELEASES-1:0] read_release_hit;
+  logic [        NUM_WARPS-1:0][SB_ENTRIES-1:0]                        reads_underflow;
+  logic [        NUM_WARPS-1:0][SB_ENTRIES-1:0]                        reads_overflow;
+
+  // Release warp decode
+  always_comb begin
+    for (int w = 0; w < NUM_WARPS; w++) begin
+      for (int r = 0; r < NUM_READ_RELEASES; r++) begin
+        read_release_warp[r][w] = i_read_release[r].valid && (i_read_release[r].warp == WARP_W'(w));
+      end
+      write_release_warp[w] = i_write_release.valid && (i_write_release.warp == WARP_W'(w));
+    end
+  end
+
+  for (genvar w = 0; w < NUM_WARPS; w++) begin : g_warp
+    logic [   NUM_OPS-1:0]                 head_present;
+    logic [   NUM_OPS-1:0][     REG_W-1:0] head_reg;
+    logic [   NUM_OPS-1:0]                 second_present;
+    logic [   NUM_OPS-1:0][     REG_W-1:0] second_reg;
+    logic [SB_ENTRIES-1:0]                 reads_pending;
+    logic [SB_ENTRIES-1:0]                 write_pending;
+    logic [SB_ENTRIES-1:0]                 entry_free;
+    logic [   COUNT_W-1:0]                 free_count;
+    logic [   NUM_OPS-1:0][SB_ENTRIES-1:0] head_hit;
+    logic [   NUM_OPS-1:0][SB_ENTRIES-1:0] second_hit;
+    logic [    NEED_W-1:0]                 head_need;
+    logic [    NEED_W-1:0]                 second_need;
+    logic                                  head_hazard;
+    logic                                  second_hazard;
+    logic [   NUM_OPS-1:0]                 op_hit;
+    logic [   NUM_OPS-1:0]                 op_new;
+    logic [   NUM_OPS-1:0][   NUM_OPS-1:0] op_same;
+    logic [   NUM_OPS-1:0][  OP_IDX_W-1:0] op_rank;
+    logic [SB_ENTRIES-1:0]                 entry_open;
+    logic [SB_ENTRIES-1:0][  OP_IDX_W-1:0] entry_rank;
+    logic [   NUM_OPS-1:0][SB_ENTRIES-1:0] op_take;
+    logic [   NUM_OPS-1:0][SB_ENTRIES-1:0] op_target;
+    logic [  OP_IDX_W-1:0]                 open_count;
+    logic [  OP_IDX_W-1:0]                 new_count;
+    logic                                  alloc_en;
+    logic [SB_ENTRIES-1:0]                 alloc_taken;
+    logic [SB_ENTRIES-1:0][     REG_W-1:0] alloc_reg;
+    logic [SB_ENTRIES-1:0]                 alloc_write;
+    logic [SB_ENTRIES-1:0][     INC_W-1:0] alloc_reads;
+    logic [SB_ENTRIES-1:0][   READS_W-1:0] release_reads;
+
+    // Operand 0 is the destination
+    always_comb begin
+      head_present[0]   = i_head[w].dst.read;
+      head_reg[0]       = i_head[w].dst.reg_num;
+      second_present[0] = i_second[w].dst.read;
+      second_reg[0]     = i_second[w].dst.reg_num;
+      for (int k = 0; k < NUM_SRCS; k++) begin
+        head_present[k+1]   = i_head[w].src[k].read;
+        head_reg[k+1]       = i_head[w].src[k].reg_num;
+        second_present[k+1] = i_second[w].src[k].read;
+        second_reg[k+1]     = i_second[w].src[k].reg_num;
+      end
+    end
+
+    // Entry view with this cycle's write release applied
+    // A write released now counts as already clear, so a dependent head
+    // becomes eligible in the cycle after writeback.
+    always_comb begin
+      for (int e = 0; e < SB_ENTRIES; e++) begin
+        entry_valid[w][e] = write_r[w][e] || (reads_r[w][e] != '0);
+        reads_pending[e] = reads_r[w][e] != '0;
+        write_release_hit[w][e] = write_release_warp[w] && write_r[w][e] &&
+            (reg_r[w][e] == i_write_release.reg_num);
+        write_pending[e] = write_r[w][e] && !write_release_hit[w][e];
+        entry_free[e] = !write_pending[e] && !reads_pending[e];
+      end
+      free_count = '0;
+      for (int e = 0; e < SB_ENTRIES; e++) begin
+        free_count = free_count + COUNT_W'(entry_free[e]);
+      end
+    end
+
+    // Register compares against every entry
+    always_comb begin
+      for (int j = 0; j < NUM_OPS; j++) begin
+        for (int e = 0; e < SB_ENTRIES; e++) begin
+          head_hit[j][e] = head_present[j] && entry_valid[w][e] && (reg_r[w][e] == head_reg[j]);
+          second_hit[j][e] = second_present[j] && entry_valid[w][e] &&
+              (reg_r[w][e] == second_reg[j]);
+        end
+      end
+    end
+
+    // Hazards and entry count
+    always_comb begin
+      head_hazard   = 1'b0;
+      second_hazard = 1'b0;
+      head_need     = '0;
+      second_need   = '0;
+      for (int e = 0; e < SB_ENTRIES; e++) begin
+        if (write_pending[e] || reads_pending[e]) begin
+          head_hazard   = head_hazard || head_hit[0][e];
+          second_hazard = second_hazard || second_hit[0][e];
+        end
+        for (int j = 1; j < NUM_OPS; j++) begin
+          if (write_pending[e]) begin
+            head_hazard   = head_hazard || head_hit[j][e];
+            second_hazard = second_hazard || second_hit[j][e];
+          end
+        end
+      end
+      for (int j = 0; j < NUM_OPS; j++) begin
+        head_need   = head_need + NEED_W'(head_present[j]);
+        second_need = second_need + NEED_W'(second_present[j]);
+      end
+      o_head_blocked[w]   = head_hazard || (NEED_W'(free_count) < head_need);
+      o_second_blocked[w] = second_hazard || (NEED_W'(free_count) < (head_need + second_need));
+    end
+
+    // Allocation plan for the head
+    // An operand that matches a valid entry joins it. The first operand of a
+    // new register takes a free entry and later operands with that register
+    // share it. New registers take the free entries in ascending order, the
+    // n-th new register the n-th free entry.
+    always_comb begin
+      for (int j = 0; j < NUM_OPS; j++) begin
+        op_hit[j] = |head_hit[j];
+        for (int i = 0; i < NUM_OPS; i++) begin
+          op_same[j][i] = head_present[j] && head_present[i] && (head_reg[j] == head_reg[i]);
+        end
+      end
+
+      new_count = '0;
+      for (int j = 0; j < NUM_OPS; j++) begin
+        op_new[j] = head_present[j] && !op_hit[j];
+        for (int i = 0; i < j; i++) begin
+          if (op_same[j][i]) begin
+            op_new[j] = 1'b0;
+          end
+        end
+        op_rank[j] = new_count;
+        new_count  = new_count + OP_IDX_W'(op_new[j]);
+      end
+
+      open_count = '0;
+      for (int e = 0; e < SB_ENTRIES; e++) begin
+        entry_open[e] = entry_free[e];
+        for (int j = 0; j < NUM_OPS; j++) begin
+          if (head_hit[j][e]) begin
+            entry_open[e] = 1'b0;
+          end
+        end
+        entry_rank[e] = open_count;
+        if (entry_open[e] && (open_count != OP_IDX_W'(NUM_OPS))) begin
+          open_count = open_count + 1'b1;
+        end
+      end
+
+      for (int j = 0; j < NUM_OPS; j++) begin
+        for (int e = 0; e < SB_ENTRIES; e++) begin
+          op_take[j][e] = op_new[j] && entry_open[e] && (entry_rank[e] == op_rank[j]);
+        end
+      end
+
+      for (int j = 0; j < NUM_OPS; j++) begin
+        op_target[j] = head_hit[j];
+        for (int i = 0; i <= j; i++) begin
+          if (op_same[j][i]) begin
+            op_target[j] = op_target[j] | op_take[i];
+          end
+        end
+      end
+
+      alloc_room[w] = open_count >= new_count;
+
+      for (int e = 0; e < SB_ENTRIES; e++) begin
+        alloc_taken[e] = 1'b0;
+        alloc_reg[e]   = '0;
+        for (int j = 0; j < NUM_OPS; j++) begin
+          alloc_taken[e] = alloc_taken[e] || op_take[j][e];
+          alloc_reg[e]   = alloc_reg[e] | (op_take[j][e] ? head_reg[j] : '0);
+        end
+        alloc_write[e] = op_target[0][e];
+        alloc_reads[e] = '0;
+        for (int j = 1; j < NUM_OPS; j++) begin
+          alloc_reads[e] = alloc_reads[e] + INC_W'(op_target[j][e]);
+        end
+      end
+    end
+
+    // Read releases
+    always_comb begin
+      for (int e = 0; e < SB_ENTRIES; e++) begin
+        release_reads[e] = '0;
+        for (int r = 0; r < NUM_READ_RELEASES; r++) begin
+          read_release_hit[w][e][r] = read_release_warp[r][w] && reads_pending[e] &&
+              (reg_r[w][e] == i_read_release[r].reg_num);
+          release_reads[e] = release_reads[e] + READS_W'(read_release_hit[w][e][r]);
+        end
+      end
+    end
+
+    // Next state
+    // The issue only selects this warp's plan, which was built from
+    // registered state in parallel with the pick.
+    assign alloc_en = i_issue_valid && (i_issue.warp == WARP_W'(w));
+
+    always_comb begin
+      for (int e = 0; e < SB_ENTRIES; e++) begin
+        reads_underflow[w][e] = release_reads[e] > reads_r[w][e];
+        reads_overflow[w][e] = alloc_en &&
+            ({1'b0, reads_r[w][e] - release_reads[e]} + (READS_W + 1)'(alloc_reads[e]) >
+             (READS_W + 1)'(NUM_READ_RELEASES));
+        if (i_clear[w]) begin
+          reg_nxt[w][e]   = reg_r[w][e];
+          write_nxt[w][e] = 1'b0;
+          reads_nxt[w][e] = '0;
+        end else if (alloc_en) begin
+          reg_nxt[w][e]   = alloc_taken[e] ? alloc_reg[e] : reg_r[w][e];
+          write_nxt[w][e] = write_pending[e] || alloc_write[e];
+          reads_nxt[w][e] = reads_r[w][e] - release_reads[e] + READS_W'(alloc_reads[e]);
+        end else begin
+          reg_nxt[w][e]   = reg_r[w][e];
+          write_nxt[w][e] = write_pending[e];
+          reads_nxt[w][e] = reads_r[w][e] - release_reads[e];
+        end
+      end
+    end
+  end
+
+  // Only the register fields of the micro-ops matter here. The issued
+  // micro-op itself is read by the assertions alone.
+  logic unused_fields;
+  assign unused_fields = ^{i_head, i_second, i_issue};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reg_r   <= '0;
+      write_r <= '0;
+      reads_r <= '0;
+    end else begin
+      reg_r   <= reg_nxt;
+      write_r <= write_nxt;
+      reads_r <= reads_nxt;
+    end
+  end
+
+  // Assertions
+`ifndef SYNTHESIS
+  // The plan is built from the head, which the scheduler issues
+  a_issue_is_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_issue_valid |-> (i_issue.entry == i_head[i_issue.warp]))
+  else $error("cws_scoreboard: issued micro-op is not the head of warp %0d", i_issue.warp);
+
+  a_issue_not_blocked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_issue_valid |-> !o_head_blocked[i_issue.warp])
+  else $error("cws_scoreboard: warp %0d issued with a blocked head", i_issue.warp);
+
+  a_alloc_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_issue_valid |-> alloc_room[i_issue.warp])
+  else $error("cws_scoreboard: no free entry for warp %0d", i_issue.warp);
+
+  a_no_issue_on_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue_valid |-> !i_clear[i_issue.warp])
+  else $error("cws_scoreboard: issue into a warp being cleared");
+
+  a_write_release_hits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_write_release.valid |-> (write_release_hit[i_write_release.warp] != '0))
+  else
+    $error(
+        "cws_scoreboard: write release of warp %0d R%0d has no entry",
+        i_write_release.warp,
+        i_write_release.reg_num
+    );
+
+  for (genvar r = 0; r < NUM_READ_RELEASES; r++) begin : g_read_release_assert
+    logic matched;
+    always_comb begin
+      matched = 1'b0;
+      for (int w = 0; w < NUM_WARPS; w++) begin
+        for (int e = 0; e < SB_ENTRIES; e++) begin
+          matched = matched || read_release_hit[w][e][r];
+        end
+      end
+    end
+
+    a_read_release_hits :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_read_release[r].valid |-> matched)
+    else
+      $error(
+          "cws_scoreboard: read release %0d of warp %0d R%0d has no entry",
+          r,
+          i_read_release[r].warp,
+          i_read_release[r].reg_num
+      );
+  end
+
+  for (genvar w = 0; w < NUM_WARPS; w++) begin : g_warp_assert
+    a_reads_no_underflow :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) reads_underflow[w] == '0)
+    else $error("cws_scoreboard: pending-read count underflow in warp %0d", w);
+
+    a_reads_no_overflow :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) reads_overflow[w] == '0)
+    else $error("cws_scoreboard: pending-read count overflow in warp %0d", w);
+
+    for (genvar e = 0; e < SB_ENTRIES; e++) begin : g_entry_assert
+      for (genvar f = e + 1; f < SB_ENTRIES; f++) begin : g_pair_assert
+        a_register_once :
+        assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          !(entry_valid[w][e] && entry_valid[w][f] && (reg_r[w][e] == reg_r[w][f])))
+        else $error("cws_scoreboard: warp %0d holds R%0d in two entries", w, reg_r[w][e]);
+      end
+    end
+  end
+`endif
 
 endmodule
