@@ -1,42 +1,374 @@
+// Warp scheduler
+//
+// Eligibility is computed one cycle ahead and registered, so the issue cycle
+// only does the pick, the micro-op mux and the collector choice. For the warp
+// that issues now, next cycle's eligibility comes from its second buffer
+// entry, checked against the head here and against the scoreboard there, so
+// one warp can issue on back-to-back cycles. The pick is greedy-then-oldest
+// or loose round-robin, selected per cycle from the policy input.
+
 module cws_scheduler
   import cws_pkg::*;
 (
-  input  logic                                 i_clk,
-  input  logic                                 i_rst_n,
-  input  logic                                 i_policy,
-  input  logic                                 i_launch_valid,
-  input  logic [WARP_W-1:0]                    i_launch_warp,
-  input  logic [NUM_WARPS-1:0]                 i_can_issue,
-  input  logic [NUM_WARPS-1:0]                 i_waiting,
-  input  logic [NUM_WARPS-1:0]                 i_head_valid,
-  input  ibuf_entry_t [NUM_WARPS-1:0]          i_head,
-  input  logic [NUM_WARPS-1:0]                 i_second_valid,
-  input  ibuf_entry_t [NUM_WARPS-1:0]          i_second,
-  input  logic [NUM_WARPS-1:0]                 i_head_blocked,
-  input  logic [NUM_WARPS-1:0]                 i_second_blocked,
-  input  logic [NUM_WARPS-1:0][NUM_LANES-1:0]  i_active_mask,
-  input  logic [NUM_COLLECTORS-1:0]            i_coll_busy,
-  input  logic [NUM_COLLECTORS-1:0]            i_coll_reuse_valid,
-  input  logic [NUM_COLLECTORS-1:0][WARP_W-1:0] i_coll_reuse_warp,
-  output logic                                 o_issue_valid,
-  output logic [COLL_W-1:0]                    o_issue_coll,
-  output issue_t                               o_issue,
-  output logic                                 o_fault_valid,
-  output logic [WARP_W-1:0]                    o_fault_warp,
-  output logic [PC_W-1:0]                      o_fault_pc,
-  output logic [3:0]                           o_fault_cause,
-  output logic                                 o_stall_valid,
-  output logic [2:0]                           o_stall_cause
+    input  logic                                            i_clk,
+    input  logic                                            i_rst_n,
+    input  logic                                            i_policy,
+    input  logic                                            i_launch_valid,
+    input  logic        [        WARP_W-1:0]                i_launch_warp,
+    input  logic        [     NUM_WARPS-1:0]                i_can_issue,
+    input  logic        [     NUM_WARPS-1:0]                i_waiting,
+    input  logic        [     NUM_WARPS-1:0]                i_head_valid,
+    input  ibuf_entry_t [     NUM_WARPS-1:0]                i_head,
+    input  logic        [     NUM_WARPS-1:0]                i_second_valid,
+    input  ibuf_entry_t [     NUM_WARPS-1:0]                i_second,
+    input  logic        [     NUM_WARPS-1:0]                i_head_blocked,
+    input  logic        [     NUM_WARPS-1:0]                i_second_blocked,
+    input  logic        [     NUM_WARPS-1:0][NUM_LANES-1:0] i_active_mask,
+    input  logic        [NUM_COLLECTORS-1:0]                i_coll_busy,
+    input  logic        [NUM_COLLECTORS-1:0]                i_coll_reuse_valid,
+    input  logic        [NUM_COLLECTORS-1:0][   WARP_W-1:0] i_coll_reuse_warp,
+    output logic                                            o_issue_valid,
+    output logic        [        COLL_W-1:0]                o_issue_coll,
+    output issue_t                                          o_issue,
+    output logic                                            o_fault_valid,
+    output logic        [        WARP_W-1:0]                o_fault_warp,
+    output logic        [          PC_W-1:0]                o_fault_pc,
+    output logic        [               3:0]                o_fault_cause,
+    output logic                                            o_stall_valid,
+    output logic        [               2:0]                o_stall_cause
 );
 
-  assign o_issue_valid = 1'b0;
-  assign o_issue_coll = '0;
-  assign o_issue = '0;
-  assign o_fault_valid = 1'b0;
-  assign o_fault_warp = '0;
-  assign o_fault_pc = '0;
-  assign o_fault_cause = '0;
-  assign o_stall_valid = 1'b1;
-  assign o_stall_cause = STALL_IDLE;
+  // Registered state
+  logic        [     NUM_WARPS-1:0]                     elig_r;
+  logic        [     NUM_WARPS-1:0]                     elig_nxt;
+  logic        [     NUM_WARPS-1:0]                     last_r;
+  logic        [     NUM_WARPS-1:0]                     after_last_r;
+  logic        [     NUM_WARPS-1:0]                     after_last_nxt;
+  logic        [     NUM_WARPS-1:0][     NUM_WARPS-1:0] older_r;
+  logic        [     NUM_WARPS-1:0][     NUM_WARPS-1:0] older_nxt;
+
+  // Pick
+  logic        [     NUM_WARPS-1:0]                     candidate;
+  logic        [     NUM_WARPS-1:0]                     eldest;
+  logic        [     NUM_WARPS-1:0]                     greedy_pick;
+  logic        [     NUM_WARPS-1:0]                     rr_upper;
+  logic        [     NUM_WARPS-1:0]                     rr_pick;
+  logic        [     NUM_WARPS-1:0]                     pick;
+  logic        [     NUM_WARPS-1:0]                     issue_onehot;
+  logic        [        WARP_W-1:0]                     issue_warp;
+  ibuf_entry_t                                          issue_entry;
+  logic        [     NUM_LANES-1:0]                     issue_mask;
+
+  // Collector choice
+  logic        [NUM_COLLECTORS-1:0]                     coll_free;
+  logic                                                 coll_any_free;
+  logic        [NUM_COLLECTORS-1:0]                     coll_plain;
+  logic        [        COLL_W-1:0]                     coll_fallback;
+  logic        [     NUM_WARPS-1:0][NUM_COLLECTORS-1:0] reuse_match;
+  logic        [     NUM_WARPS-1:0]                     reuse_any;
+  logic        [     NUM_WARPS-1:0][        COLL_W-1:0] reuse_coll;
+  logic                                                 picked_reuse_any;
+  logic        [        COLL_W-1:0]                     picked_reuse_coll;
+
+  // Eligibility inputs
+  logic        [     NUM_WARPS-1:0]                     head_ok;
+  logic        [     NUM_WARPS-1:0]                     second_ok;
+  logic        [     NUM_WARPS-1:0]                     second_free;
+
+  // Faults and stalls
+  logic        [     NUM_WARPS-1:0]                     head_fault;
+  logic        [     NUM_WARPS-1:0]                     fault_pick;
+  logic        [     NUM_WARPS-1:0]                     show_wait;
+  logic        [     NUM_WARPS-1:0]                     show_empty;
+  logic        [     NUM_WARPS-1:0]                     show_scoreboard;
+  logic        [     NUM_WARPS-1:0]                     show_ready;
+
+  // Lowest set bit as a one-hot vector
+  function automatic logic [NUM_WARPS-1:0] first_warp(input logic [NUM_WARPS-1:0] request);
+    logic [NUM_WARPS-1:0] grant;
+    logic                 seen;
+    seen = 1'b0;
+    for (int i = 0; i < NUM_WARPS; i++) begin
+      grant[i] = request[i] && !seen;
+      seen     = seen || request[i];
+    end
+    return grant;
+  endfunction
+
+  // Index of the lowest set bit
+  function automatic logic [COLL_W-1:0] first_coll(input logic [NUM_COLLECTORS-1:0] request);
+    logic [COLL_W-1:0] index;
+    index = '0;
+    for (int c = NUM_COLLECTORS - 1; c >= 0; c--) begin
+      if (request[c]) begin
+        index = COLL_W'(c);
+      end
+    end
+    return index;
+  endfunction
+
+  // Candidates
+  assign candidate     = elig_r & i_can_issue & i_head_valid;
+  assign coll_free     = ~i_coll_busy;
+  assign coll_any_free = |coll_free;
+
+  // Greedy-then-oldest
+  always_comb begin
+    for (int i = 0; i < NUM_WARPS; i++) begin
+      eldest[i] = candidate[i];
+      for (int j = 0; j < NUM_WARPS; j++) begin
+        if (candidate[j] && older_r[j][i]) begin
+          eldest[i] = 1'b0;
+        end
+      end
+    end
+    greedy_pick = ((candidate & last_r) != '0) ? last_r : eldest;
+  end
+
+  // Loose round-robin
+  assign rr_upper      = candidate & after_last_r;
+  assign rr_pick       = (rr_upper != '0) ? first_warp(rr_upper) : first_warp(candidate);
+
+  // Issue
+  assign pick          = (i_policy == POLICY_LRR) ? rr_pick : greedy_pick;
+  assign issue_onehot  = coll_any_free ? pick : '0;
+  assign o_issue_valid = issue_onehot != '0;
+
+  always_comb begin
+    issue_warp  = '0;
+    issue_entry = '0;
+    issue_mask  = '0;
+    for (int w = 0; w < NUM_WARPS; w++) begin
+      if (pick[w]) begin
+        issue_warp  = issue_warp | WARP_W'(w);
+        issue_entry = issue_entry | i_head[w];
+        issue_mask  = issue_mask | i_active_mask[w];
+      end
+    end
+  end
+
+  assign o_issue.warp  = issue_warp;
+  assign o_issue.mask  = issue_mask;
+  assign o_issue.entry = issue_entry;
+
+  // Collector choice
+  // The reuse match is worked out for every warp beside the pick, so only a
+  // small mux follows the pick.
+  always_comb begin
+    for (int w = 0; w < NUM_WARPS; w++) begin
+      for (int c = 0; c < NUM_COLLECTORS; c++) begin
+        reuse_match[w][c] = coll_free[c] && i_coll_reuse_valid[c] &&
+            (i_coll_reuse_warp[c] == WARP_W'(w));
+      end
+      reuse_any[w]  = reuse_match[w] != '0;
+      reuse_coll[w] = first_coll(reuse_match[w]);
+    end
+    coll_plain    = coll_free & ~i_coll_reuse_valid;
+    coll_fallback = (coll_plain != '0) ? first_coll(coll_plain) : first_coll(coll_free);
+
+    picked_reuse_any  = 1'b0;
+    picked_reuse_coll = '0;
+    for (int w = 0; w < NUM_WARPS; w++) begin
+      if (pick[w]) begin
+        picked_reuse_any  = picked_reuse_any | reuse_any[w];
+        picked_reuse_coll = picked_reuse_coll | reuse_coll[w];
+      end
+    end
+    o_issue_coll = picked_reuse_any ? picked_reuse_coll : coll_fallback;
+  end
+
+  // Eligibility for the next cycle
+  always_comb begin
+    for (int w = 0; w < NUM_WARPS; w++) begin
+      head_ok[w] = i_head_valid[w] && !i_head_blocked[w] && (i_head[w].fault == FAULT_NONE);
+
+      // Second entry against the head it follows
+      // Neither a source nor the destination of the second may touch the
+      // head's destination, and the second may not write a register the
+      // head still has to read. The scoreboard cannot see these because the
+      // head's entries are only allocated when it issues.
+      second_free[w] = !(i_second[w].dst.read && i_head[w].dst.read &&
+                         (i_second[w].dst.reg_num == i_head[w].dst.reg_num));
+      for (int k = 0; k < NUM_SRCS; k++) begin
+        if (i_second[w].src[k].read && i_head[w].dst.read &&
+            (i_second[w].src[k].reg_num == i_head[w].dst.reg_num)) begin
+          second_free[w] = 1'b0;
+        end
+        if (i_second[w].dst.read && i_head[w].src[k].read &&
+            (i_second[w].dst.reg_num == i_head[w].src[k].reg_num)) begin
+          second_free[w] = 1'b0;
+        end
+      end
+
+      second_ok[w] = i_second_valid[w] && !i_second_blocked[w] &&
+          (i_second[w].fault == FAULT_NONE) && second_free[w];
+      elig_nxt[w] = i_can_issue[w] && (issue_onehot[w] ? second_ok[w] : head_ok[w]);
+    end
+  end
+
+  // Last issuer and launch age
+  // A launched warp becomes the youngest. Before any launch the warp number
+  // gives the order.
+  always_comb begin
+    for (int w = 0; w < NUM_WARPS; w++) begin
+      after_last_nxt[w] = 1'b0;
+      for (int i = 0; i < w; i++) begin
+        after_last_nxt[w] = after_last_nxt[w] || issue_onehot[i];
+      end
+    end
+
+    older_nxt = older_r;
+    if (i_launch_valid) begin
+      for (int j = 0; j < NUM_WARPS; j++) begin
+        if (WARP_W'(j) != i_launch_warp) begin
+          older_nxt[i_launch_warp][j] = 1'b0;
+          older_nxt[j][i_launch_warp] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      elig_r       <= '0;
+      last_r       <= '0;
+      after_last_r <= '1;
+      for (int i = 0; i < NUM_WARPS; i++) begin
+        for (int j = 0; j < NUM_WARPS; j++) begin
+          older_r[i][j] <= i < j;
+        end
+      end
+    end else begin
+      elig_r  <= elig_nxt;
+      older_r <= older_nxt;
+      if (o_issue_valid) begin
+        last_r       <= issue_onehot;
+        after_last_r <= after_last_nxt;
+      end
+    end
+  end
+
+  // Issue faults
+  always_comb begin
+    for (int w = 0; w < NUM_WARPS; w++) begin
+      head_fault[w] = i_head_valid[w] && (i_head[w].fault != FAULT_NONE) && i_can_issue[w];
+    end
+    fault_pick    = first_warp(head_fault);
+    o_fault_valid = head_fault != '0;
+    o_fault_warp  = '0;
+    o_fault_pc    = '0;
+    o_fault_cause = '0;
+    for (int w = 0; w < NUM_WARPS; w++) begin
+      if (fault_pick[w]) begin
+        o_fault_warp  = o_fault_warp | WARP_W'(w);
+        o_fault_pc    = o_fault_pc | i_head[w].pc;
+        o_fault_cause = o_fault_cause | i_head[w].fault;
+      end
+    end
+  end
+
+  // Stall cause
+  // Each warp shows one cause and the cycle is charged to the highest one.
+  always_comb begin
+    for (int w = 0; w < NUM_WARPS; w++) begin
+      show_wait[w] = !i_can_issue[w] && i_waiting[w];
+      show_empty[w] = i_can_issue[w] && !i_head_valid[w];
+      show_scoreboard[w] = i_can_issue[w] && i_head_valid[w] &&
+          (i_head_blocked[w] || (i_head[w].fault != FAULT_NONE));
+      show_ready[w] = i_can_issue[w] && i_head_valid[w] && !i_head_blocked[w] &&
+          (i_head[w].fault == FAULT_NONE);
+    end
+
+    if ((show_ready != '0) && coll_any_free) begin
+      o_stall_cause = STALL_PIPELINE;
+    end else if (show_ready != '0) begin
+      o_stall_cause = STALL_COLLECTOR;
+    end else if (show_scoreboard != '0) begin
+      o_stall_cause = STALL_SCOREBOARD;
+    end else if (show_empty != '0) begin
+      o_stall_cause = STALL_EMPTY;
+    end else if (show_wait != '0) begin
+      o_stall_cause = STALL_WAIT;
+    end else begin
+      o_stall_cause = STALL_IDLE;
+    end
+  end
+
+  assign o_stall_valid = !o_issue_valid;
+
+  // Assertions
+`ifndef SYNTHESIS
+  // Loose round-robin bound
+  // Count the picks that pass over a warp which stays a candidate. Every
+  // such pick lands strictly closer to it in warp order, so fewer than
+  // NUM_WARPS can pass before it issues.
+  localparam int PASS_W = $clog2(NUM_WARPS + 1);
+  logic [NUM_WARPS-1:0][PASS_W-1:0] passed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      passed_r <= '0;
+    end else begin
+      for (int w = 0; w < NUM_WARPS; w++) begin
+        if (!candidate[w] || issue_onehot[w] || (i_policy != POLICY_LRR)) begin
+          passed_r[w] <= '0;
+        end else if (o_issue_valid && (passed_r[w] != PASS_W'(NUM_WARPS))) begin
+          passed_r[w] <= passed_r[w] + 1'b1;
+        end
+      end
+    end
+  end
+
+  a_issue_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_issue_valid |-> $onehot(issue_onehot))
+  else $error("cws_scheduler: issue vector not one-hot");
+
+  a_issue_eligible :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_issue_valid |-> elig_r[issue_warp] && i_can_issue[issue_warp])
+  else $error("cws_scheduler: warp %0d issued without eligibility", issue_warp);
+
+  a_issue_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_issue_valid |-> i_head_valid[issue_warp] && (i_head[issue_warp].fault == FAULT_NONE))
+  else $error("cws_scheduler: warp %0d issued an invalid or faulting head", issue_warp);
+
+  a_collector_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_issue_valid |-> !i_coll_busy[o_issue_coll])
+  else $error("cws_scheduler: issue into busy collector %0d", o_issue_coll);
+
+  a_reuse_affinity :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_issue_valid && (reuse_match[issue_warp] != '0) |-> reuse_match[issue_warp][o_issue_coll])
+  else $error("cws_scheduler: warp %0d missed its reuse collector", issue_warp);
+
+  a_greedy_keeps :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_issue_valid && (i_policy == POLICY_GTO) && ((candidate & last_r) != '0)
+      |-> (issue_onehot == last_r))
+  else $error("cws_scheduler: greedy warp passed over");
+
+  a_stall_exclusive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_stall_valid != o_issue_valid)
+  else $error("cws_scheduler: stall and issue in one cycle");
+
+  a_fault_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_fault_valid |-> i_head_valid[o_fault_warp] && (o_fault_cause != FAULT_NONE))
+  else $error("cws_scheduler: fault report without a faulting head");
+
+  for (genvar w = 0; w < NUM_WARPS; w++) begin : g_warp_assert
+    a_round_robin_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) passed_r[w] < PASS_W'(NUM_WARPS))
+    else $error("cws_scheduler: warp %0d passed over %0d times under round-robin", w, passed_r[w]);
+
+    for (genvar v = w + 1; v < NUM_WARPS; v++) begin : g_pair_assert
+      a_age_antisymmetric :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) older_r[w][v] != older_r[v][w])
+      else $error("cws_scheduler: age order of warps %0d and %0d broken", w, v);
+    end
+  end
+`endif
 
 endmodule
