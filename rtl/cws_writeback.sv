@@ -1,61 +1,408 @@
+// Writeback
+//
+// Fixed-latency results are captured in the cycle their booked slot comes
+// due and written one cycle later under the booked lane mask. SFU and LSU
+// results wait in a shared queue and the head is written in any cycle with
+// no fixed write, provided its bank has a write-buffer entry that is neither
+// used nor booked. Every register write releases the scoreboard and the
+// reuse copies, and a per-warp count of micro-ops in flight tells the warp
+// table when a draining warp is done.
+
 module cws_writeback
   import cws_pkg::*;
 (
-  input  logic                                 i_clk,
-  input  logic                                 i_rst_n,
-  input  booking_t                             i_booking,
-  input  logic                                 i_alu_result_valid,
-  input  logic [WARP_W-1:0]                    i_alu_result_warp,
-  input  logic [REG_W-1:0]                     i_alu_result_dst,
-  input  row_data_t                            i_alu_result_data,
-  input  logic                                 i_fma_result_valid,
-  input  logic [WARP_W-1:0]                    i_fma_result_warp,
-  input  logic [REG_W-1:0]                     i_fma_result_dst,
-  input  row_data_t                            i_fma_result_data,
-  input  logic                                 i_sfu_result_valid,
-  output logic                                 o_sfu_result_ready,
-  input  vres_t                                i_sfu_result,
-  input  row_data_t                            i_sfu_result_data,
-  input  logic                                 i_lsu_result_valid,
-  output logic                                 o_lsu_result_ready,
-  input  vres_t                                i_lsu_result,
-  input  row_data_t                            i_lsu_result_data,
-  input  logic [NUM_WARPS-1:0][ALLOC_W-1:0]    i_alloc_base,
-  input  logic [NUM_BANKS-1:0][2:0]            i_bank_used,
-  input  logic [NUM_BANKS-1:0][2:0]            i_booked,
-  output bank_write_t [NUM_BANKS-1:0]          o_bank_write,
-  output row_data_t                            o_bank_write_data,
-  output reg_release_t                         o_release,
-  output logic                                 o_booked_write_valid,
-  output logic [BANK_W-1:0]                    o_booked_write_bank,
-  output logic                                 o_var_write_valid,
-  output logic [BANK_W-1:0]                    o_var_write_bank,
-  output logic                                 o_starve_valid,
-  output logic [BANK_W-1:0]                    o_starve_bank,
-  output logic                                 o_lsu_done_valid,
-  output logic [WARP_W-1:0]                    o_lsu_done_warp,
-  input  logic                                 i_issue_valid,
-  input  logic [WARP_W-1:0]                    i_issue_warp,
-  input  logic                                 i_retire_valid,
-  input  logic [WARP_W-1:0]                    i_retire_warp,
-  input  logic                                 i_ctrl_retire_valid,
-  input  logic [WARP_W-1:0]                    i_ctrl_retire_warp,
-  output logic [NUM_WARPS-1:0]                 o_warp_quiet
+    input  logic                                      i_clk,
+    input  logic                                      i_rst_n,
+    input  booking_t                                  i_booking,
+    input  logic                                      i_alu_result_valid,
+    input  logic         [   WARP_W-1:0]              i_alu_result_warp,
+    input  logic         [    REG_W-1:0]              i_alu_result_dst,
+    input  row_data_t                                 i_alu_result_data,
+    input  logic                                      i_fma_result_valid,
+    input  logic         [   WARP_W-1:0]              i_fma_result_warp,
+    input  logic         [    REG_W-1:0]              i_fma_result_dst,
+    input  row_data_t                                 i_fma_result_data,
+    input  logic                                      i_sfu_result_valid,
+    output logic                                      o_sfu_result_ready,
+    input  vres_t                                     i_sfu_result,
+    input  row_data_t                                 i_sfu_result_data,
+    input  logic                                      i_lsu_result_valid,
+    output logic                                      o_lsu_result_ready,
+    input  vres_t                                     i_lsu_result,
+    input  row_data_t                                 i_lsu_result_data,
+    input  logic         [NUM_WARPS-1:0][ALLOC_W-1:0] i_alloc_base,
+    input  logic         [NUM_BANKS-1:0][        2:0] i_bank_used,
+    input  logic         [NUM_BANKS-1:0][        2:0] i_booked,
+    output bank_write_t  [NUM_BANKS-1:0]              o_bank_write,
+    output row_data_t                                 o_bank_write_data,
+    output reg_release_t                              o_release,
+    output logic                                      o_booked_write_valid,
+    output logic         [   BANK_W-1:0]              o_booked_write_bank,
+    output logic                                      o_var_write_valid,
+    output logic         [   BANK_W-1:0]              o_var_write_bank,
+    output logic                                      o_starve_valid,
+    output logic         [   BANK_W-1:0]              o_starve_bank,
+    output logic                                      o_lsu_done_valid,
+    output logic         [   WARP_W-1:0]              o_lsu_done_warp,
+    input  logic                                      i_issue_valid,
+    input  logic         [   WARP_W-1:0]              i_issue_warp,
+    input  logic                                      i_retire_valid,
+    input  logic         [   WARP_W-1:0]              i_retire_warp,
+    input  logic                                      i_ctrl_retire_valid,
+    input  logic         [   WARP_W-1:0]              i_ctrl_retire_warp,
+    output logic         [NUM_WARPS-1:0]              o_warp_quiet
 );
 
-  assign o_sfu_result_ready = 1'b0;
-  assign o_lsu_result_ready = 1'b0;
-  assign o_bank_write = '0;
-  assign o_bank_write_data = '0;
-  assign o_release = '0;
-  assign o_booked_write_valid = 1'b0;
-  assign o_booked_write_bank = '0;
-  assign o_var_write_valid = 1'b0;
-  assign o_var_write_bank = '0;
-  assign o_starve_valid = 1'b0;
-  assign o_starve_bank = '0;
-  assign o_lsu_done_valid = 1'b0;
-  assign o_lsu_done_warp = '0;
-  assign o_warp_quiet = '1;
+  // Variable queue
+  localparam int VQ_DEPTH = 4;
+  localparam int VQ_PTR_W = $clog2(VQ_DEPTH);
+  localparam int VQ_COUNT_W = $clog2(VQ_DEPTH + 1);
+  localparam int WAIT_W = $clog2(STARVE_LIMIT + 1);
+  localparam int CREDIT_W = 4;
+
+  // Micro-ops in flight per warp
+  // The count covers collectors, port registers, execution units and the
+  // queue. Only SFU micro-ops without a destination are not bounded inside
+  // the block, and 255 of them per warp is far beyond any SFU pipeline.
+  localparam int FLIGHT_W = 8;
+  localparam logic [FLIGHT_W-1:0] FLIGHT_MAX = '1;
+
+  typedef struct packed {
+    logic                 valid;
+    logic [WARP_W-1:0]    warp;
+    logic [REG_W-1:0]     dst;
+    logic [BANK_W-1:0]    bank;
+    logic [ROW_W-1:0]     row;
+    logic [NUM_LANES-1:0] mask;
+  } fixed_t;
+
+  typedef struct packed {
+    logic                 lsu;
+    logic [WARP_W-1:0]    warp;
+    logic                 dst_en;
+    logic [REG_W-1:0]     dst;
+    logic [BANK_W-1:0]    bank;
+    logic [ROW_W-1:0]     row;
+    logic [NUM_LANES-1:0] mask;
+  } vq_entry_t;
+
+  // Fixed result stage
+  fixed_t                                   fixed_r;
+  row_data_t                                fixed_data_r;
+
+  // Queue state
+  vq_entry_t [  VQ_DEPTH-1:0]               vq_r;
+  row_data_t [  VQ_DEPTH-1:0]               vq_data_r;
+  logic      [  VQ_PTR_W-1:0]               head_r;
+  logic      [  VQ_PTR_W-1:0]               tail_r;
+  logic      [VQ_COUNT_W-1:0]               count_r;
+  logic      [  VQ_PTR_W-1:0]               head_nxt;
+  logic      [  VQ_PTR_W-1:0]               tail_nxt;
+  logic      [VQ_COUNT_W-1:0]               count_nxt;
+  logic                                     prefer_lsu_r;
+  logic      [    WAIT_W-1:0]               wait_r;
+  logic      [    WAIT_W-1:0]               wait_nxt;
+
+  // Queue push and pop
+  logic                                     sfu_push;
+  logic                                     lsu_push;
+  logic      [  VQ_PTR_W-1:0]               sfu_slot;
+  logic      [  VQ_PTR_W-1:0]               lsu_slot;
+  vq_entry_t                                sfu_entry;
+  vq_entry_t                                lsu_entry;
+  logic                                     head_valid;
+  vq_entry_t                                head;
+  logic      [ NUM_BANKS-1:0]               bank_room;
+  logic                                     var_write;
+  logic                                     pop;
+
+  // In-flight counts
+  logic      [ NUM_WARPS-1:0][FLIGHT_W-1:0] flight_r;
+  logic      [ NUM_WARPS-1:0][FLIGHT_W-1:0] flight_nxt;
+  logic      [ NUM_WARPS-1:0]               quiet_r;
+  logic      [ NUM_WARPS-1:0]               flight_inc;
+  logic      [ NUM_WARPS-1:0][         2:0] flight_dec;
+
+  // Queue entry at push
+  // Bank and row are worked out as the result enters, so the head only has
+  // to look up its bank's room. The warp's allocation cannot change while
+  // it still has a result outstanding.
+  function automatic vq_entry_t make_entry(input vres_t result, input logic is_lsu,
+                                           input logic [ALLOC_W-1:0] base);
+    vq_entry_t              entry;
+    logic      [PHYS_W-1:0] phys;
+    phys         = (PHYS_W'(base) << $clog2(ALLOC_STEP)) + PHYS_W'(result.dst);
+    entry.lsu    = is_lsu;
+    entry.warp   = result.warp;
+    entry.dst_en = result.dst_en;
+    entry.dst    = result.dst;
+    entry.bank   = BANK_W'(result.dst + REG_W'(result.warp));
+    entry.row    = ROW_W'(phys >> BANK_W);
+    entry.mask   = result.mask;
+    return entry;
+  endfunction
+
+  assign sfu_entry = make_entry(i_sfu_result, 1'b0, i_alloc_base[i_sfu_result.warp]);
+  assign lsu_entry = make_entry(i_lsu_result, 1'b1, i_alloc_base[i_lsu_result.warp]);
+
+  // Result ready
+  // With two or more free entries both units are ready. A single free entry
+  // alternates between them every cycle, so neither can be locked out.
+  always_comb begin
+    logic two_free;
+    logic one_free;
+    two_free           = count_r <= VQ_COUNT_W'(VQ_DEPTH - 2);
+    one_free           = count_r == VQ_COUNT_W'(VQ_DEPTH - 1);
+    o_sfu_result_ready = i_rst_n && (two_free || (one_free && !prefer_lsu_r));
+    o_lsu_result_ready = i_rst_n && (two_free || (one_free && prefer_lsu_r));
+  end
+
+  assign sfu_push   = i_sfu_result_valid && o_sfu_result_ready;
+  assign lsu_push   = i_lsu_result_valid && o_lsu_result_ready;
+  assign sfu_slot   = tail_r;
+  assign lsu_slot   = sfu_push ? tail_r + 1'b1 : tail_r;
+
+  // Queue head
+  assign head_valid = count_r != '0;
+  assign head       = vq_r[head_r];
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      bank_room[b] = (CREDIT_W'(i_bank_used[b]) + CREDIT_W'(i_booked[b])) < CREDIT_W'(WBUF_ENTRIES);
+    end
+  end
+
+  // A fixed write owns the bank port in its cycle. A completion without a
+  // destination leaves the queue without touching the register file.
+  assign var_write = head_valid && head.dst_en && !fixed_r.valid && bank_room[head.bank];
+  assign pop = head_valid && (var_write || !head.dst_en);
+
+  // Queue pointers
+  always_comb begin
+    head_nxt  = pop ? head_r + 1'b1 : head_r;
+    tail_nxt  = tail_r + VQ_PTR_W'(sfu_push) + VQ_PTR_W'(lsu_push);
+    count_nxt = count_r + VQ_COUNT_W'(sfu_push) + VQ_COUNT_W'(lsu_push) - VQ_COUNT_W'(pop);
+  end
+
+  // Head wait
+  always_comb begin
+    if (!head_valid || pop) begin
+      wait_nxt = '0;
+    end else if (wait_r != WAIT_W'(STARVE_LIMIT)) begin
+      wait_nxt = wait_r + 1'b1;
+    end else begin
+      wait_nxt = wait_r;
+    end
+  end
+
+  // In-flight count update
+  always_comb begin
+    for (int w = 0; w < NUM_WARPS; w++) begin
+      flight_inc[w] = i_issue_valid && (i_issue_warp == WARP_W'(w));
+      flight_dec[w] = 3'(i_retire_valid && (i_retire_warp == WARP_W'(w)))
+          + 3'(i_ctrl_retire_valid && (i_ctrl_retire_warp == WARP_W'(w)))
+          + 3'(fixed_r.valid && (fixed_r.warp == WARP_W'(w)))
+          + 3'(pop && (head.warp == WARP_W'(w)));
+      flight_nxt[w] = flight_r[w] + FLIGHT_W'(flight_inc[w]) - FLIGHT_W'(flight_dec[w]);
+    end
+  end
+
+  // Control registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fixed_r      <= '0;
+      vq_r         <= '0;
+      head_r       <= '0;
+      tail_r       <= '0;
+      count_r      <= '0;
+      prefer_lsu_r <= 1'b0;
+      wait_r       <= '0;
+      flight_r     <= '0;
+      quiet_r      <= '1;
+    end else begin
+      fixed_r.valid <= i_booking.valid;
+      fixed_r.warp  <= i_booking.warp;
+      fixed_r.dst   <= i_booking.dst;
+      fixed_r.bank  <= i_booking.bank;
+      fixed_r.row   <= i_booking.row;
+      fixed_r.mask  <= i_booking.mask;
+      head_r        <= head_nxt;
+      tail_r        <= tail_nxt;
+      count_r       <= count_nxt;
+      prefer_lsu_r  <= !prefer_lsu_r;
+      wait_r        <= wait_nxt;
+      flight_r      <= flight_nxt;
+      for (int w = 0; w < NUM_WARPS; w++) begin
+        quiet_r[w] <= flight_nxt[w] == '0;
+      end
+      if (sfu_push) begin
+        vq_r[sfu_slot] <= sfu_entry;
+      end
+      if (lsu_push) begin
+        vq_r[lsu_slot] <= lsu_entry;
+      end
+    end
+  end
+
+  // Result data
+  // Data registers have no reset. The booked slot decides the write, so a
+  // result that never came would still be written, and the checks below
+  // flag it.
+  always_ff @(posedge i_clk) begin
+    if (i_booking.valid) begin
+      fixed_data_r <= i_booking.fma ? i_fma_result_data : i_alu_result_data;
+    end
+    if (sfu_push) begin
+      vq_data_r[sfu_slot] <= i_sfu_result_data;
+    end
+    if (lsu_push) begin
+      vq_data_r[lsu_slot] <= i_lsu_result_data;
+    end
+  end
+
+  // Register-file write
+  always_comb begin
+    o_bank_write      = '0;
+    o_bank_write_data = vq_data_r[head_r];
+    o_release         = '0;
+    if (fixed_r.valid) begin
+      o_bank_write[fixed_r.bank].valid = 1'b1;
+      o_bank_write[fixed_r.bank].row   = fixed_r.row;
+      o_bank_write[fixed_r.bank].mask  = fixed_r.mask;
+      o_bank_write_data                = fixed_data_r;
+      o_release.valid                  = 1'b1;
+      o_release.warp                   = fixed_r.warp;
+      o_release.reg_num                = fixed_r.dst;
+    end else if (var_write) begin
+      o_bank_write[head.bank].valid = 1'b1;
+      o_bank_write[head.bank].row   = head.row;
+      o_bank_write[head.bank].mask  = head.mask;
+      o_release.valid               = 1'b1;
+      o_release.warp                = head.warp;
+      o_release.reg_num             = head.dst;
+    end
+  end
+
+  // Outputs
+  assign o_booked_write_valid = fixed_r.valid;
+  assign o_booked_write_bank  = fixed_r.bank;
+  assign o_var_write_valid    = var_write;
+  assign o_var_write_bank     = head.bank;
+  assign o_starve_valid       = head_valid && head.dst_en && (wait_r == WAIT_W'(STARVE_LIMIT));
+  assign o_starve_bank        = head.bank;
+  assign o_lsu_done_valid     = pop && head.lsu;
+  assign o_lsu_done_warp      = head.warp;
+  assign o_warp_quiet         = quiet_r;
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_alu_booked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_booking.valid && !i_booking.fma |->
+      i_alu_result_valid
+      && (i_alu_result_warp == i_booking.warp)
+      && (i_alu_result_dst == i_booking.dst));
+
+  a_fma_booked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_booking.valid && i_booking.fma |->
+      i_fma_result_valid
+      && (i_fma_result_warp == i_booking.warp)
+      && (i_fma_result_dst == i_booking.dst));
+
+  a_alu_unbooked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_alu_result_valid |-> i_booking.valid && !i_booking.fma);
+
+  a_fma_unbooked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_fma_result_valid |-> i_booking.valid && i_booking.fma);
+
+  a_queue_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= VQ_COUNT_W'(VQ_DEPTH));
+
+  a_queue_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (VQ_COUNT_W + 1)'(count_r) + (VQ_COUNT_W + 1)'(sfu_push) + (VQ_COUNT_W + 1)'(lsu_push)
+      <= (VQ_COUNT_W + 1)'(VQ_DEPTH));
+
+  a_queue_pointers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      VQ_PTR_W'(tail_r - head_r) == VQ_PTR_W'(count_r));
+
+  a_one_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {o_booked_write_valid, o_var_write_valid}
+  ));
+
+  logic [NUM_BANKS-1:0] bank_write_valid;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      bank_write_valid[b] = o_bank_write[b].valid;
+    end
+  end
+
+  a_write_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      bank_write_valid
+  ) && ((bank_write_valid != '0) == (o_booked_write_valid || o_var_write_valid)) &&
+      (o_release.valid == (o_booked_write_valid || o_var_write_valid)));
+
+  a_var_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_var_write_valid |->
+      CREDIT_W'(i_bank_used[o_var_write_bank]) + CREDIT_W'(i_booked[o_var_write_bank])
+      < CREDIT_W'(WBUF_ENTRIES));
+
+  // Starvation bound
+  // Once bookings stop, the booked writes are done within FMA_LATENCY + 2
+  // cycles and the head's bank then drains an entry within a few more, so
+  // twice the wait limit leaves ample margin.
+  localparam int STARVE_BOUND = 2 * STARVE_LIMIT;
+  logic [$clog2(STARVE_BOUND+1)-1:0] starve_cycles_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !o_starve_valid) begin
+      starve_cycles_r <= '0;
+    end else if (starve_cycles_r != $bits(starve_cycles_r)'(STARVE_BOUND)) begin
+      starve_cycles_r <= starve_cycles_r + 1'b1;
+    end
+  end
+
+  a_starve_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) starve_cycles_r != $bits(
+      starve_cycles_r
+  )'(STARVE_BOUND));
+
+  a_sfu_result_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_sfu_result_valid && !o_sfu_result_ready |=>
+      i_sfu_result_valid && (i_sfu_result === $past(
+      i_sfu_result
+  )));
+
+  a_lsu_result_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_lsu_result_valid && !o_lsu_result_ready |=>
+      i_lsu_result_valid && (i_lsu_result === $past(
+      i_lsu_result
+  )));
+
+  for (genvar w = 0; w < NUM_WARPS; w++) begin : g_warp_check
+    a_flight_underflow :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (FLIGHT_W + 1)'(flight_r[w]) + (FLIGHT_W + 1)'(flight_inc[w])
+        >= (FLIGHT_W + 1)'(flight_dec[w]));
+
+    a_flight_overflow :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        flight_inc[w] && (flight_dec[w] == '0) |-> flight_r[w] != FLIGHT_MAX);
+
+    a_quiet :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_warp_quiet[w] == (flight_r[w] == '0));
+  end
+`endif
 
 endmodule
