@@ -71,6 +71,7 @@ module cws_apb_regs
   logic                                       sel_launch_cfg;
   logic                                       sel_launch_alloc;
   logic                                       sel_launch_cmd;
+  logic                                       launch_cmd_r;
   logic                                       sel_launch_err;
   logic                                       sel_fault_status;
   logic                                       sel_counter_ctrl;
@@ -249,7 +250,18 @@ module cws_apb_regs
   assign o_prdata = (access && !i_pwrite && !access_error) ? read_data : '0;
 
   // Commands
-  assign o_launch_valid = write_ok && sel_launch_cmd && i_pwdata[0];
+  // The launch command is registered, so the warp table sees it in the
+  // cycle after the access phase. This keeps the APB input delay off the
+  // launch, flush and divergence-unit paths.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      launch_cmd_r <= 1'b0;
+    end else begin
+      launch_cmd_r <= write_ok && sel_launch_cmd && i_pwdata[0];
+    end
+  end
+
+  assign o_launch_valid = launch_cmd_r;
   assign launch_err_clear = write_ok && sel_launch_err && i_pwdata[0];
   assign fault_clear = write_ok && sel_fault_status && i_pwdata[0];
   assign counter_clear = write_ok && sel_counter_ctrl && i_pwdata[0];
