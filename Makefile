@@ -57,13 +57,14 @@ need = @for tool in $(1); do \
 done
 
 include tools/synth.mk
+include formal/formal.mk
 
 .PHONY: ci lint elab test check-tools
 
 # Every target runs, so one CI run reports every failure.
 ci:
 	@status=0; \
-	for target in lint elab test; do \
+	for target in lint elab test formal; do \
 	  $(MAKE) --no-print-directory $$target || status=1; \
 	done; \
 	if [ $$status -ne 0 ]; then echo "ci: FAILED"; exit 1; fi; \

@@ -1,0 +1,215 @@
+// Collectors, bank arbiter and dispatch: every issued micro-op is
+// dispatched exactly once, and every bank serves one read per cycle
+
+module cws_collector_props
+  import cws_pkg::*;
+(
+    input logic                              i_clk,
+    input logic                              i_rst_n,
+    input logic                              i_issue_valid,
+    input logic         [   COLL_W-1:0]      i_issue_coll,
+    input issue_t                            i_issue,
+    input row_data_t    [NUM_BANKS-1:0]      i_bank_data,
+    input logic         [NUM_BANKS-1:0]      i_drain_urgent,
+    input reg_release_t                      i_write_release,
+    input logic         [NUM_WARPS-1:0]      i_warp_flush,
+    input logic                              i_sfu_ready,
+    input logic                              i_lsu_ready,
+    input logic                              i_ctrl_ready,
+    input logic         [NUM_BANKS-1:0][2:0] i_bank_used,
+    input logic                              i_booked_write_valid,
+    input logic         [   BANK_W-1:0]      i_booked_write_bank,
+    input logic                              i_var_write_valid,
+    input logic         [   BANK_W-1:0]      i_var_write_bank,
+    input logic                              i_starve_valid,
+    input logic         [   BANK_W-1:0]      i_starve_bank,
+    input logic                              i_lsu_done_valid,
+    input logic         [   WARP_W-1:0]      i_lsu_done_warp
+);
+
+  // Collector outputs
+  logic         [         NUM_COLLECTORS-1:0]                                busy;
+  logic         [         NUM_COLLECTORS-1:0]                                reuse_valid;
+  logic         [         NUM_COLLECTORS-1:0][        WARP_W-1:0]            reuse_warp;
+  logic         [         NUM_COLLECTORS-1:0][NUM_COLLECTORS-1:0]            older;
+  logic         [         NUM_COLLECTORS-1:0][     NUM_BANKS-1:0]            req;
+  logic         [         NUM_COLLECTORS-1:0][     NUM_BANKS-1:0][ROW_W-1:0] req_row;
+  reg_release_t [NUM_COLLECTORS*NUM_SRCS-1:0]                                read_release;
+  issue_t       [         NUM_COLLECTORS-1:0]                                uop;
+  logic         [         NUM_COLLECTORS-1:0]                                ready;
+  operands_t    [         NUM_COLLECTORS-1:0]                                operands;
+
+  // Arbiter outputs
+  logic         [              NUM_BANKS-1:0]                                read_valid;
+  logic         [              NUM_BANKS-1:0][         ROW_W-1:0]            read_row;
+  logic         [              NUM_BANKS-1:0][        COLL_W-1:0]            read_coll;
+
+  // Dispatch outputs
+  logic                                                                      dispatch_valid;
+  logic         [                 COLL_W-1:0]                                dispatch_coll;
+  logic                                                                      alu_valid;
+  disp_t                                                                     alu;
+  operands_t                                                                 alu_operands;
+  logic                                                                      fma_valid;
+  disp_t                                                                     fma;
+  operands_t                                                                 fma_operands;
+  logic                                                                      sfu_valid;
+  disp_t                                                                     sfu;
+  operands_t                                                                 sfu_operands;
+  logic                                                                      lsu_valid;
+  disp_t                                                                     lsu;
+  operands_t                                                                 lsu_operands;
+  logic                                                                      ctrl_valid;
+  ctrl_req_t                                                                 ctrl;
+  booking_t                                                                  booking;
+  logic         [              NUM_BANKS-1:0][               2:0]            booked;
+  logic                                                                      retire_valid;
+  logic         [                 WARP_W-1:0]                                retire_warp;
+
+  cws_collector u_collector (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_issue_valid   (i_issue_valid),
+      .i_issue_coll    (i_issue_coll),
+      .i_issue         (i_issue),
+      .o_busy          (busy),
+      .o_reuse_valid   (reuse_valid),
+      .o_reuse_warp    (reuse_warp),
+      .o_older         (older),
+      .o_req           (req),
+      .o_req_row       (req_row),
+      .i_read_valid    (read_valid),
+      .i_read_row      (read_row),
+      .i_read_coll     (read_coll),
+      .i_bank_data     (i_bank_data),
+      .i_write_release (i_write_release),
+      .i_warp_flush    (i_warp_flush),
+      .o_read_release  (read_release),
+      .o_uop           (uop),
+      .o_ready         (ready),
+      .o_operands      (operands),
+      .i_dispatch_valid(dispatch_valid),
+      .i_dispatch_coll (dispatch_coll)
+  );
+
+  cws_bank_arbiter u_bank_arbiter (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_req         (req),
+      .i_req_row     (req_row),
+      .i_older       (older),
+      .i_drain_urgent(i_drain_urgent),
+      .o_read_valid  (read_valid),
+      .o_read_row    (read_row),
+      .o_read_coll   (read_coll)
+  );
+
+  cws_dispatch u_dispatch (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_coll_busy         (busy),
+      .i_coll_ready        (ready),
+      .i_coll_uop          (uop),
+      .i_coll_operands     (operands),
+      .i_coll_older        (older),
+      .o_dispatch_valid    (dispatch_valid),
+      .o_dispatch_coll     (dispatch_coll),
+      .o_alu_valid         (alu_valid),
+      .o_alu               (alu),
+      .o_alu_operands      (alu_operands),
+      .o_fma_valid         (fma_valid),
+      .o_fma               (fma),
+      .o_fma_operands      (fma_operands),
+      .o_sfu_valid         (sfu_valid),
+      .i_sfu_ready         (i_sfu_ready),
+      .o_sfu               (sfu),
+      .o_sfu_operands      (sfu_operands),
+      .o_lsu_valid         (lsu_valid),
+      .i_lsu_ready         (i_lsu_ready),
+      .o_lsu               (lsu),
+      .o_lsu_operands      (lsu_operands),
+      .o_ctrl_valid        (ctrl_valid),
+      .i_ctrl_ready        (i_ctrl_ready),
+      .o_ctrl              (ctrl),
+      .o_booking           (booking),
+      .o_booked            (booked),
+      .i_bank_used         (i_bank_used),
+      .i_booked_write_valid(i_booked_write_valid),
+      .i_booked_write_bank (i_booked_write_bank),
+      .i_var_write_valid   (i_var_write_valid),
+      .i_var_write_bank    (i_var_write_bank),
+      .i_starve_valid      (i_starve_valid),
+      .i_starve_bank       (i_starve_bank),
+      .i_lsu_done_valid    (i_lsu_done_valid),
+      .i_lsu_done_warp     (i_lsu_done_warp),
+      .o_retire_valid      (retire_valid),
+      .o_retire_warp       (retire_warp)
+  );
+
+  // Reset in the first cycle only
+  logic init_r = 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    init_r <= 1'b0;
+  end
+
+  // Input rules
+  // The scheduler issues only into a free collector and only a micro-op of
+  // a known unit.
+  always_comb begin
+    assume (i_rst_n == !init_r);
+    if (i_issue_valid) begin
+      assume (!busy[i_issue_coll]);
+      assume (i_issue.entry.unit <= UNIT_CTRL);
+    end
+  end
+
+  // Shadow of every collector
+  // holds_r marks a collector with an issued micro-op not yet dispatched,
+  // and shadow_r keeps that micro-op as it was issued.
+  logic   [NUM_COLLECTORS-1:0] holds_r;
+  issue_t [NUM_COLLECTORS-1:0] shadow_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      holds_r <= '0;
+    end else begin
+      for (int c = 0; c < NUM_COLLECTORS; c++) begin
+        if (i_issue_valid && (i_issue_coll == COLL_W'(c))) begin
+          holds_r[c] <= 1'b1;
+        end else if (dispatch_valid && (dispatch_coll == COLL_W'(c))) begin
+          holds_r[c] <= 1'b0;
+        end
+      end
+    end
+    for (int c = 0; c < NUM_COLLECTORS; c++) begin
+      if (i_issue_valid && (i_issue_coll == COLL_W'(c))) begin
+        shadow_r[c] <= i_issue;
+      end
+    end
+  end
+
+  // Dispatched once: only a held micro-op is dispatched, which ends the hold
+  p_dispatch_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !dispatch_valid || holds_r[dispatch_coll]);
+
+  // Dispatched as issued
+  p_dispatch_intact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !dispatch_valid || (uop[dispatch_coll] == shadow_r[dispatch_coll]));
+
+  for (genvar c = 0; c < NUM_COLLECTORS; c++) begin : g_coll
+    // Never lost: a collector stays busy exactly while it holds its micro-op
+    p_busy_holds :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) busy[c] == holds_r[c]);
+  end
+
+  // One read per bank, for a slot that asks for that row
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+    p_read_requested :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !read_valid[b] || (req[read_coll[b]][b] && (req_row[read_coll[b]][b] == read_row[b])));
+  end
+
+endmodule

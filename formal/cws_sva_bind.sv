@@ -1,0 +1,408 @@
+// Simulation checkers for the formal properties, bound into the design
+
+// The checkers and their bind statements are kept together in one file.
+/* verilator lint_off DECLFILENAME */
+
+// Credits, one register-file write per cycle and results written once
+module cws_writeback_sva
+  import cws_pkg::*;
+(
+    input logic                              i_clk,
+    input logic                              i_rst_n,
+    input booking_t                          i_booking,
+    input logic                              i_alu_result_valid,
+    input logic                              i_fma_result_valid,
+    input logic                              i_sfu_result_valid,
+    input logic                              o_sfu_result_ready,
+    input vres_t                             i_sfu_result,
+    input logic                              i_lsu_result_valid,
+    input logic                              o_lsu_result_ready,
+    input vres_t                             i_lsu_result,
+    input logic         [NUM_BANKS-1:0][2:0] i_bank_used,
+    input logic         [NUM_BANKS-1:0][2:0] i_booked,
+    input bank_write_t  [NUM_BANKS-1:0]      o_bank_write,
+    input reg_release_t                      o_release,
+    input logic                              o_booked_write_valid,
+    input logic         [   BANK_W-1:0]      o_booked_write_bank,
+    input logic                              o_var_write_valid,
+    input logic         [   BANK_W-1:0]      o_var_write_bank
+);
+
+  logic [NUM_BANKS-1:0] write_valid;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      write_valid[b] = o_bank_write[b].valid;
+    end
+  end
+
+  // Variable results in order
+  localparam int REF_DEPTH = 8;
+  localparam int REF_PTR_W = $clog2(REF_DEPTH);
+
+  typedef struct packed {
+    logic [WARP_W-1:0]    warp;
+    logic [REG_W-1:0]     dst;
+    logic [NUM_LANES-1:0] mask;
+  } token_t;
+
+  token_t [REF_DEPTH-1:0] ref_r;
+  logic   [REF_PTR_W-1:0] ref_head_r;
+  logic   [REF_PTR_W-1:0] ref_tail_r;
+  logic   [  REF_PTR_W:0] ref_count_r;
+  logic                   sfu_take;
+  logic                   lsu_take;
+  token_t                 ref_head;
+
+  assign sfu_take = i_sfu_result_valid && o_sfu_result_ready && i_sfu_result.dst_en;
+  assign lsu_take = i_lsu_result_valid && o_lsu_result_ready && i_lsu_result.dst_en;
+  assign ref_head = ref_r[ref_head_r];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ref_head_r  <= '0;
+      ref_tail_r  <= '0;
+      ref_count_r <= '0;
+    end else begin
+      if (sfu_take) begin
+        ref_r[ref_tail_r] <= '{i_sfu_result.warp, i_sfu_result.dst, i_sfu_result.mask};
+      end
+      if (lsu_take) begin
+        ref_r[ref_tail_r+REF_PTR_W'(sfu_take)] <= '{
+            i_lsu_result.warp,
+            i_lsu_result.dst,
+            i_lsu_result.mask
+        };
+      end
+      ref_tail_r <= ref_tail_r + REF_PTR_W'(sfu_take) + REF_PTR_W'(lsu_take);
+      ref_head_r <= ref_head_r + REF_PTR_W'(o_var_write_valid);
+      ref_count_r <= ref_count_r + (REF_PTR_W + 1)'(sfu_take) + (REF_PTR_W + 1)'(lsu_take)
+          - (REF_PTR_W + 1)'(o_var_write_valid);
+    end
+  end
+
+  s_one_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(write_valid))
+  else $error("cws_writeback_sva: more than one register-file write in a cycle");
+
+  s_slot_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_booking.valid |-> (i_booking.fma ? i_fma_result_valid && !i_alu_result_valid
+                                         : i_alu_result_valid && !i_fma_result_valid))
+  else $error("cws_writeback_sva: booked slot without its result");
+
+  s_slot_booked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_alu_result_valid || i_fma_result_valid |-> i_booking.valid)
+  else $error("cws_writeback_sva: fixed result without a booking");
+
+  s_fixed_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_booking.valid |=> o_booked_write_valid
+      && o_release.valid
+      && (o_release.warp == $past(
+      i_booking.warp
+  )) && (o_release.reg_num == $past(
+      i_booking.dst
+  )) && (o_booked_write_bank == $past(
+      i_booking.bank
+  )) && (o_bank_write[o_booked_write_bank].row == $past(
+      i_booking.row
+  )) && (o_bank_write[o_booked_write_bank].mask == $past(
+      i_booking.mask
+  )))
+  else $error("cws_writeback_sva: booked result not written in its cycle");
+
+  s_fixed_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_booked_write_valid |-> $past(
+      i_booking.valid
+  ))
+  else $error("cws_writeback_sva: fixed write without a booked result");
+
+  s_var_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_var_write_valid |-> (ref_count_r != '0)
+      && o_release.valid
+      && (o_release.warp == ref_head.warp)
+      && (o_release.reg_num == ref_head.dst)
+      && (o_bank_write[o_var_write_bank].mask == ref_head.mask))
+  else $error("cws_writeback_sva: variable write out of order or without a result");
+
+  s_var_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ref_count_r <= (REF_PTR_W + 1)'(4))
+  else $error("cws_writeback_sva: more variable results held than the queue can take");
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+    s_credit_limit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        4'(i_booked[b]) + 4'(i_bank_used[b]) <= 4'(WBUF_ENTRIES))
+    else $error("cws_writeback_sva: bank %0d holds more than four credits", b);
+
+    s_write_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        write_valid[b] |-> i_bank_used[b] < 3'(WBUF_ENTRIES))
+    else $error("cws_writeback_sva: write into full bank %0d", b);
+  end
+
+endmodule
+
+// Round-robin issue bound
+module cws_scheduler_sva
+  import cws_pkg::*;
+(
+    input logic                             i_clk,
+    input logic                             i_rst_n,
+    input logic                             i_policy,
+    input logic        [     NUM_WARPS-1:0] i_can_issue,
+    input logic        [     NUM_WARPS-1:0] i_head_valid,
+    input ibuf_entry_t [     NUM_WARPS-1:0] i_head,
+    input logic        [     NUM_WARPS-1:0] i_head_blocked,
+    input logic        [NUM_COLLECTORS-1:0] i_coll_busy,
+    input logic                             o_issue_valid,
+    input logic        [        WARP_W-1:0] o_issue_warp
+);
+
+  localparam int COUNT_W = $clog2(NUM_WARPS + 1);
+
+  logic [NUM_WARPS-1:0] ready;
+  logic [NUM_WARPS-1:0] issued;
+
+  always_comb begin
+    for (int w = 0; w < NUM_WARPS; w++) begin
+      ready[w] = i_can_issue[w] && i_head_valid[w] && !i_head_blocked[w]
+          && (i_head[w].fault == FAULT_NONE) && (i_policy == POLICY_LRR);
+      issued[w] = o_issue_valid && (o_issue_warp == WARP_W'(w));
+    end
+  end
+
+  // A warp is followed from its first ready cycle while it stays ready
+  for (genvar w = 0; w < NUM_WARPS; w++) begin : g_warp
+    logic               track_r;
+    logic [COUNT_W-1:0] passed_r;
+    logic [COUNT_W-1:0] passed;
+
+    assign passed = track_r ? passed_r : '0;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || !ready[w] || issued[w]) begin
+        track_r  <= 1'b0;
+        passed_r <= '0;
+      end else begin
+        track_r <= 1'b1;
+        if (o_issue_valid && (passed != COUNT_W'(NUM_WARPS))) begin
+          passed_r <= passed + 1'b1;
+        end else begin
+          passed_r <= passed;
+        end
+      end
+    end
+
+    s_round_robin_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        track_r && ready[w] && (passed_r == COUNT_W'(NUM_WARPS - 1)) && o_issue_valid
+        |-> issued[w])
+    else $error("cws_scheduler_sva: warp %0d passed over %0d times", w, passed_r);
+
+    s_no_idle_slot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        track_r && ready[w] && (i_coll_busy != '1) |-> o_issue_valid)
+    else $error("cws_scheduler_sva: ready warp %0d and a free collector, but no issue", w);
+  end
+
+endmodule
+
+// Active plus stacked threads equal the live threads
+module cws_div_stack_sva
+  import cws_pkg::*;
+#(
+    parameter int IDX_W = 3,
+    parameter int SP_W = 4,
+    parameter int RAM_ADDR_W = 5
+) (
+    input logic                                 i_clk,
+    input logic                                 i_rst_n,
+    input logic                                 ram_enable,
+    input logic                                 ram_write,
+    input logic [RAM_ADDR_W-1:0]                ram_addr,
+    input logic [ NUM_LANES-1:0]                ram_wdata_mask,
+    input logic [ NUM_WARPS-1:0][NUM_LANES-1:0] active_r,
+    input logic [ NUM_WARPS-1:0][NUM_LANES-1:0] live_r,
+    input logic [ NUM_WARPS-1:0][     SP_W-1:0] sp_r
+);
+
+  logic [NUM_WARPS-1:0][STACK_DEPTH-1:0][NUM_LANES-1:0] shadow_r;
+  logic [NUM_WARPS-1:0][  NUM_LANES-1:0]                stacked;
+
+  always_ff @(posedge i_clk) begin
+    if (ram_enable && ram_write) begin
+      shadow_r[ram_addr[RAM_ADDR_W-1:IDX_W]][ram_addr[IDX_W-1:0]] <= ram_wdata_mask;
+    end
+  end
+
+  always_comb begin
+    for (int w = 0; w < NUM_WARPS; w++) begin
+      stacked[w] = '0;
+      for (int i = 0; i < STACK_DEPTH; i++) begin
+        if (SP_W'(i) < sp_r[w]) begin
+          stacked[w] = stacked[w] | shadow_r[w][i];
+        end
+      end
+    end
+  end
+
+  for (genvar w = 0; w < NUM_WARPS; w++) begin : g_warp
+    s_threads_accounted :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        ((active_r[w] | stacked[w]) & live_r[w]) == live_r[w])
+    else
+      $error("cws_div_stack_sva: warp %0d live threads %b not all active or stacked", w, live_r[w]);
+  end
+
+endmodule
+
+// A bank read returns the latest earlier write of every lane
+module cws_rf_bank_sva
+  import cws_pkg::*;
+(
+    input logic                    i_clk,
+    input logic                    i_rst_n,
+    input logic                    i_read_valid,
+    input logic        [ROW_W-1:0] i_read_row,
+    input row_data_t               o_read_data,
+    input bank_write_t             i_write,
+    input row_data_t               i_write_data
+);
+
+  // Shadow of every row, with the lanes written since reset
+  logic      [BANK_ROWS-1:0][NUM_LANES-1:0] known_r;
+  row_data_t [BANK_ROWS-1:0]                shadow_r;
+  row_data_t                                expect_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      known_r <= '0;
+    end else if (i_write.valid) begin
+      known_r[i_write.row] <= known_r[i_write.row] | i_write.mask;
+    end
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if (i_write.valid && i_write.mask[l]) begin
+        shadow_r[i_write.row][l] <= i_write_data[l];
+      end
+    end
+    expect_r <= shadow_r[i_read_row];
+  end
+
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
+    s_read_latest :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_read_valid && known_r[i_read_row][l]
+        |=> o_read_data[l] == expect_r[l])
+    else $error("cws_rf_bank_sva: lane %0d read does not return the latest write", l);
+  end
+
+endmodule
+
+// Every issued micro-op is dispatched exactly once, as issued
+module cws_collector_sva
+  import cws_pkg::*;
+(
+    input logic                        i_clk,
+    input logic                        i_rst_n,
+    input logic                        i_issue_valid,
+    input logic   [        COLL_W-1:0] i_issue_coll,
+    input issue_t                      i_issue,
+    input logic   [NUM_COLLECTORS-1:0] o_busy,
+    input issue_t [NUM_COLLECTORS-1:0] o_uop,
+    input logic                        i_dispatch_valid,
+    input logic   [        COLL_W-1:0] i_dispatch_coll
+);
+
+  logic   [NUM_COLLECTORS-1:0] holds_r;
+  issue_t [NUM_COLLECTORS-1:0] shadow_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      holds_r <= '0;
+    end else begin
+      for (int c = 0; c < NUM_COLLECTORS; c++) begin
+        if (i_issue_valid && (i_issue_coll == COLL_W'(c))) begin
+          holds_r[c] <= 1'b1;
+        end else if (i_dispatch_valid && (i_dispatch_coll == COLL_W'(c))) begin
+          holds_r[c] <= 1'b0;
+        end
+      end
+    end
+    for (int c = 0; c < NUM_COLLECTORS; c++) begin
+      if (i_issue_valid && (i_issue_coll == COLL_W'(c))) begin
+        shadow_r[c] <= i_issue;
+      end
+    end
+  end
+
+  s_dispatch_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_dispatch_valid |-> holds_r[i_dispatch_coll])
+  else $error("cws_collector_sva: collector %0d dispatched without a micro-op", i_dispatch_coll);
+
+  s_dispatch_intact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_dispatch_valid |-> o_uop[i_dispatch_coll] == shadow_r[i_dispatch_coll])
+  else
+    $error(
+        "cws_collector_sva: collector %0d changed its micro-op before dispatch", i_dispatch_coll
+    );
+
+  for (genvar c = 0; c < NUM_COLLECTORS; c++) begin : g_coll
+    s_busy_holds :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_busy[c] == holds_r[c])
+    else $error("cws_collector_sva: collector %0d busy flag lost its micro-op", c);
+  end
+
+endmodule
+
+// One read per bank, for a collector that asks for that row
+module cws_bank_arbiter_sva
+  import cws_pkg::*;
+(
+    input logic                                                i_clk,
+    input logic                                                i_rst_n,
+    input logic [NUM_COLLECTORS-1:0][NUM_BANKS-1:0]            i_req,
+    input logic [NUM_COLLECTORS-1:0][NUM_BANKS-1:0][ROW_W-1:0] i_req_row,
+    input logic [     NUM_BANKS-1:0]                           o_read_valid,
+    input logic [     NUM_BANKS-1:0][    ROW_W-1:0]            o_read_row,
+    input logic [     NUM_BANKS-1:0][   COLL_W-1:0]            o_read_coll
+);
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+    s_read_requested :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_read_valid[b] |-> i_req[o_read_coll[b]][b]
+        && (i_req_row[o_read_coll[b]][b] == o_read_row[b]))
+    else $error("cws_bank_arbiter_sva: bank %0d read without a matching request", b);
+  end
+
+endmodule
+
+bind cws_writeback cws_writeback_sva u_writeback_sva (.*);
+
+bind cws_scheduler cws_scheduler_sva u_scheduler_sva (
+    .o_issue_warp(o_issue.warp),
+    .*
+);
+
+bind cws_div_stack cws_div_stack_sva #(
+    .IDX_W     (IDX_W),
+    .SP_W      (SP_W),
+    .RAM_ADDR_W(RAM_ADDR_W)
+) u_div_stack_sva (
+    .ram_wdata_mask(ram_wdata.mask),
+    .*
+);
+
+bind cws_rf_bank cws_rf_bank_sva u_rf_bank_sva (.*);
+
+bind cws_collector cws_collector_sva u_collector_sva (.*);
+
+bind cws_bank_arbiter cws_bank_arbiter_sva u_bank_arbiter_sva (.*);
+
+/* verilator lint_on DECLFILENAME */

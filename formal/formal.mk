@@ -1,0 +1,61 @@
+# Formal proofs at the proof size, included by the top-level Makefile
+#
+# Every proof is one .sby file, or one task of it. A proof passes only when the
+# solver returns PASS. FAIL, UNKNOWN, ERROR and TIMEOUT all fail the target.
+
+SBY ?= sby
+BUILD ?= build
+FORMAL_BUILD := $(BUILD)/formal
+FORMAL_JOBS ?= $(shell nproc)
+
+# Proofs as file or file.task
+FORMAL_PROOFS := \
+  scheduler \
+  div_stack.warp0 \
+  div_stack.warp1 \
+  div_stack.warp2 \
+  div_stack.warp3 \
+  collector \
+  writeback \
+  rf_bank
+
+formal_file = $(firstword $(subst ., ,$(1)))
+formal_task = $(word 2,$(subst ., ,$(1)))
+
+.PHONY: formal formal-run $(addprefix formal-,$(FORMAL_PROOFS))
+
+formal:
+	@command -v $(SBY) >/dev/null 2>&1 || { echo "error: $(SBY) is not installed or not on PATH" >&2; exit 1; }
+	@rm -rf $(FORMAL_BUILD)
+	@mkdir -p $(FORMAL_BUILD)
+	@$(MAKE) --no-print-directory -f formal/formal.mk BUILD=$(BUILD) SBY=$(SBY) \
+	  -k -j$(FORMAL_JOBS) formal-run >/dev/null 2>&1 || true
+	@status=0; \
+	for proof in $(FORMAL_PROOFS); do \
+	  if [ -f $(FORMAL_BUILD)/$$proof.result ]; then \
+	    line=$$(cat $(FORMAL_BUILD)/$$proof.result); \
+	  else \
+	    line="$$proof ERROR (no result)"; \
+	  fi; \
+	  echo "formal: $$line"; \
+	  case "$$line" in *" PASS "*) ;; *) status=1 ;; esac; \
+	done; \
+	if [ $$status -ne 0 ]; then echo "formal: FAILED"; exit 1; fi; \
+	echo "formal: passed"
+
+formal-run: $(addprefix formal-,$(FORMAL_PROOFS))
+
+# One proof: run the task, then write one line with its result, its kind
+# (induction or the bounded depth) and its run time
+$(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
+	@file=formal/$(call formal_file,$*).sby; \
+	task=$(call formal_task,$*); \
+	mode=$$(sed -n "s/^\($$task: *\)\{0,1\}mode *//p" $$file | head -n 1); \
+	depth=$$(sed -n "s/^\($$task: *\)\{0,1\}depth *//p" $$file | head -n 1); \
+	if [ "$$mode" = prove ]; then kind="proved by induction"; else kind="bounded, depth $$depth"; fi; \
+	start=$$(date +%s); \
+	$(SBY) -f -d $(FORMAL_BUILD)/$* $$file $$task >$(FORMAL_BUILD)/$*.log 2>&1; \
+	seconds=$$(( $$(date +%s) - start )); \
+	result=$$(cut -d ' ' -f 1 $(FORMAL_BUILD)/$*/status 2>/dev/null || echo ERROR); \
+	echo "$* $$result ($$kind, $${seconds} s)" >$(FORMAL_BUILD)/$*.result; \
+	[ "$$result" = PASS ]

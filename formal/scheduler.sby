@@ -1,0 +1,16 @@
+# Scheduler: round-robin issue bound
+[options]
+mode prove
+timeout 240
+
+[engines]
+abc pdr
+
+[script]
+read_slang -D CWS_SIZE_PROOF cws_pkg.sv cws_scheduler.sv cws_scheduler_props.sv --top cws_scheduler_props
+prep -top cws_scheduler_props
+
+[files]
+rtl/cws_pkg.sv
+rtl/cws_scheduler.sv
+formal/cws_scheduler_props.sv
