@@ -762,6 +762,9 @@ is checked in this order, and the first check that fails gives the cause in
      - 4
      - The CTA is open and already has its warp count launched.
 
+The launch is checked and takes effect in the cycle after the access
+phase of the write, and ``LAUNCH_ERR`` shows a refusal from the cycle after
+that, so a read that follows the write as the next APB transfer sees it.
 A refused launch sets ``LAUNCH_ERR`` and changes nothing else. The descriptor
 registers keep their values after a launch, accepted or refused. A register
 count of 0 is allowed, and every access of that warp to a register other
