@@ -6,7 +6,10 @@
 // and report RAW, WAW, WAR and entry-count blocks for the scheduler's
 // eligibility register. The allocation plan for every warp's head is built
 // from the same compares, so an issue only selects which warp's plan is
-// written and the compares stay off the issue pick path.
+// written and the compares stay off the issue pick path. Read releases are
+// counted per entry into a register and subtracted one cycle later, and the
+// pending-read view compares the count with that register, so a release
+// still clears its read for the next cycle's checks.
 
 module cws_scoreboard
   import cws_pkg::*;
@@ -29,8 +32,8 @@ module cws_scoreboard
   localparam int READS_W = $clog2(NUM_READ_RELEASES + 1);
   localparam int COUNT_W = $clog2(SB_ENTRIES + 1);
   localparam int NEED_W = $clog2(2 * NUM_OPS + 1);
-  localparam int OP_IDX_W = $clog2(NUM_OPS + 1);
   localparam int INC_W = $clog2(NUM_SRCS + 1);
+  localparam int RANK_W = $clog2(SB_ENTRIES + 1);
 
   // Entry state
   logic [        NUM_WARPS-1:0][SB_ENTRIES-1:0][            REG_W-1:0] reg_r;
@@ -39,6 +42,8 @@ module cws_scoreboard
   logic [        NUM_WARPS-1:0][SB_ENTRIES-1:0]                        write_nxt;
   logic [        NUM_WARPS-1:0][SB_ENTRIES-1:0][          READS_W-1:0] reads_r;
   logic [        NUM_WARPS-1:0][SB_ENTRIES-1:0][          READS_W-1:0] reads_nxt;
+  logic [        NUM_WARPS-1:0][SB_ENTRIES-1:0][          READS_W-1:0] release_r;
+  logic [        NUM_WARPS-1:0][SB_ENTRIES-1:0][          READS_W-1:0] release_nxt;
 
   // Release decode
   logic [NUM_READ_RELEASES-1:0][ NUM_WARPS-1:0]                        read_release_warp;
@@ -51,6 +56,8 @@ module cws_scoreboard
   logic [        NUM_WARPS-1:0][SB_ENTRIES-1:0][NUM_READ_RELEASES-1:0] read_release_hit;
   logic [        NUM_WARPS-1:0][SB_ENTRIES-1:0]                        reads_underflow;
   logic [        NUM_WARPS-1:0][SB_ENTRIES-1:0]                        reads_overflow;
+  logic [        NUM_WARPS-1:0][SB_ENTRIES-1:0]                        take_busy;
+  logic [        NUM_WARPS-1:0][SB_ENTRIES-1:0]                        release_opens;
 
   // Release warp decode
   always_comb begin
@@ -80,19 +87,27 @@ module cws_scoreboard
     logic [   NUM_OPS-1:0]                 op_hit;
     logic [   NUM_OPS-1:0]                 op_new;
     logic [   NUM_OPS-1:0][   NUM_OPS-1:0] op_same;
-    logic [   NUM_OPS-1:0][  OP_IDX_W-1:0] op_rank;
+    logic [   NUM_OPS-1:0][    RANK_W-1:0] op_rank;
+    logic [   NUM_OPS-1:0][     INC_W-1:0] op_share;
+    logic [SB_ENTRIES-1:0]                 entry_joined;
     logic [SB_ENTRIES-1:0]                 entry_open;
-    logic [SB_ENTRIES-1:0][  OP_IDX_W-1:0] entry_rank;
+    logic [SB_ENTRIES-1:0]                 release_open;
+    logic [SB_ENTRIES-1:0]                 release_below;
+    logic [SB_ENTRIES-1:0][    RANK_W-1:0] entry_rank;
+    logic [   NUM_OPS-1:0][SB_ENTRIES-1:0] take_slot;
+    logic [   NUM_OPS-1:0][   NUM_OPS-1:0] op_rank_is;
     logic [   NUM_OPS-1:0][SB_ENTRIES-1:0] op_take;
-    logic [   NUM_OPS-1:0][SB_ENTRIES-1:0] op_target;
-    logic [  OP_IDX_W-1:0]                 open_count;
-    logic [  OP_IDX_W-1:0]                 new_count;
+    logic [    RANK_W-1:0]                 open_count;
+    logic [    RANK_W-1:0]                 new_count;
     logic                                  alloc_en;
     logic [SB_ENTRIES-1:0]                 alloc_taken;
     logic [SB_ENTRIES-1:0][     REG_W-1:0] alloc_reg;
     logic [SB_ENTRIES-1:0]                 alloc_write;
+    logic [SB_ENTRIES-1:0][     INC_W-1:0] hit_reads;
+    logic [SB_ENTRIES-1:0][     INC_W-1:0] taken_reads;
     logic [SB_ENTRIES-1:0][     INC_W-1:0] alloc_reads;
     logic [SB_ENTRIES-1:0][   READS_W-1:0] release_reads;
+    logic [SB_ENTRIES-1:0][   READS_W-1:0] outstanding;
 
     // Operand 0 is the destination
     always_comb begin
@@ -110,11 +125,13 @@ module cws_scoreboard
 
     // Entry view with this cycle's write release applied
     // A write released now counts as already clear, so a dependent head
-    // becomes eligible in the cycle after writeback.
+    // becomes eligible in the cycle after writeback. The reads released in
+    // the last cycle are still in reads_r and are taken out by release_r.
     always_comb begin
       for (int e = 0; e < SB_ENTRIES; e++) begin
-        entry_valid[w][e] = write_r[w][e] || (reads_r[w][e] != '0);
-        reads_pending[e] = reads_r[w][e] != '0;
+        outstanding[e] = reads_r[w][e] - release_r[w][e];
+        reads_pending[e] = reads_r[w][e] != release_r[w][e];
+        entry_valid[w][e] = write_r[w][e] || reads_pending[e];
         write_release_hit[w][e] = write_release_warp[w] && write_r[w][e] &&
             (reg_r[w][e] == i_write_release.reg_num);
         write_pending[e] = write_r[w][e] && !write_release_hit[w][e];
@@ -185,56 +202,93 @@ module cws_scoreboard
           end
         end
         op_rank[j] = new_count;
-        new_count  = new_count + OP_IDX_W'(op_new[j]);
+        new_count  = new_count + RANK_W'(op_new[j]);
       end
 
-      open_count = '0;
+      // Reads brought by each new register
+      for (int i = 0; i < NUM_OPS; i++) begin
+        op_share[i] = '0;
+        for (int j = 1; j < NUM_OPS; j++) begin
+          op_share[i] = op_share[i] + INC_W'(op_same[j][i]);
+        end
+      end
+
+      // Open entries and their rank
+      // An entry free in registered state is not valid, so no operand can
+      // join it, and its rank among the free entries comes from registered
+      // state alone. The write release arrives late and can open one more
+      // entry, which moves every free entry above it up one rank. Both
+      // rankings are ready early and the release only selects.
       for (int e = 0; e < SB_ENTRIES; e++) begin
-        entry_open[e] = entry_free[e];
+        entry_joined[e] = 1'b0;
         for (int j = 0; j < NUM_OPS; j++) begin
-          if (head_hit[j][e]) begin
-            entry_open[e] = 1'b0;
+          entry_joined[e] = entry_joined[e] || head_hit[j][e];
+        end
+        entry_open[e]   = !write_r[w][e] && !reads_pending[e];
+        release_open[e] = write_release_hit[w][e] && !reads_pending[e] && !entry_joined[e];
+      end
+      for (int e = 0; e < SB_ENTRIES; e++) begin
+        entry_rank[e]    = '0;
+        release_below[e] = 1'b0;
+        for (int f = 0; f < e; f++) begin
+          entry_rank[e]    = entry_rank[e] + RANK_W'(entry_open[f]);
+          release_below[e] = release_below[e] || release_open[f];
+        end
+      end
+      open_count = entry_rank[SB_ENTRIES-1] + RANK_W'(entry_open[SB_ENTRIES-1]) +
+          RANK_W'(release_open != '0);
+
+      // The n-th open entry, one-hot over the entries
+      for (int n = 0; n < NUM_OPS; n++) begin
+        for (int e = 0; e < SB_ENTRIES; e++) begin
+          if (release_below[e]) begin
+            take_slot[n][e] = entry_open[e] && (n > 0) && (entry_rank[e] == RANK_W'(n - 1));
+          end else begin
+            take_slot[n][e] = (entry_open[e] || release_open[e]) && (entry_rank[e] == RANK_W'(n));
           end
         end
-        entry_rank[e] = open_count;
-        if (entry_open[e] && (open_count != OP_IDX_W'(NUM_OPS))) begin
-          open_count = open_count + 1'b1;
-        end
       end
 
       for (int j = 0; j < NUM_OPS; j++) begin
+        for (int n = 0; n < NUM_OPS; n++) begin
+          op_rank_is[j][n] = op_rank[j] == RANK_W'(n);
+        end
         for (int e = 0; e < SB_ENTRIES; e++) begin
-          op_take[j][e] = op_new[j] && entry_open[e] && (entry_rank[e] == op_rank[j]);
-        end
-      end
-
-      for (int j = 0; j < NUM_OPS; j++) begin
-        op_target[j] = head_hit[j];
-        for (int i = 0; i <= j; i++) begin
-          if (op_same[j][i]) begin
-            op_target[j] = op_target[j] | op_take[i];
+          op_take[j][e] = 1'b0;
+          for (int n = 0; n < NUM_OPS; n++) begin
+            op_take[j][e] = op_take[j][e] || (op_new[j] && op_rank_is[j][n] && take_slot[n][e]);
           end
         end
       end
 
       alloc_room[w] = open_count >= new_count;
 
+      // Entry updates
+      // A taken entry was free, so its reads are only those of the new
+      // register. A joined entry adds the matching sources to its count.
       for (int e = 0; e < SB_ENTRIES; e++) begin
         alloc_taken[e] = 1'b0;
         alloc_reg[e]   = '0;
+        taken_reads[e] = '0;
+        hit_reads[e]   = '0;
         for (int j = 0; j < NUM_OPS; j++) begin
           alloc_taken[e] = alloc_taken[e] || op_take[j][e];
           alloc_reg[e]   = alloc_reg[e] | (op_take[j][e] ? head_reg[j] : '0);
+          taken_reads[e] = taken_reads[e] | (op_take[j][e] ? op_share[j] : '0);
         end
-        alloc_write[e] = op_target[0][e];
-        alloc_reads[e] = '0;
         for (int j = 1; j < NUM_OPS; j++) begin
-          alloc_reads[e] = alloc_reads[e] + INC_W'(op_target[j][e]);
+          hit_reads[e] = hit_reads[e] + INC_W'(head_hit[j][e]);
         end
+        alloc_write[e] = head_hit[0][e] || op_take[0][e];
+        alloc_reads[e] = hit_reads[e] | taken_reads[e];
+        release_opens[w][e] = release_open[e];
+        take_busy[w][e] = alloc_taken[e] && ((outstanding[e] != '0) || (hit_reads[e] != '0));
       end
     end
 
     // Read releases
+    // The count goes into release_r, off the allocation path. The entry
+    // keeps its register meanwhile because its reads are still pending.
     always_comb begin
       for (int e = 0; e < SB_ENTRIES; e++) begin
         release_reads[e] = '0;
@@ -253,22 +307,26 @@ module cws_scoreboard
 
     always_comb begin
       for (int e = 0; e < SB_ENTRIES; e++) begin
-        reads_underflow[w][e] = release_reads[e] > reads_r[w][e];
+        reads_underflow[w][e] = (release_r[w][e] > reads_r[w][e]) ||
+            (release_reads[e] > outstanding[e]);
         reads_overflow[w][e] = alloc_en &&
-            ({1'b0, reads_r[w][e] - release_reads[e]} + (READS_W + 1)'(alloc_reads[e]) >
+            ({1'b0, outstanding[e]} + (READS_W + 1)'(alloc_reads[e]) >
              (READS_W + 1)'(NUM_READ_RELEASES));
         if (i_clear[w]) begin
-          reg_nxt[w][e]   = reg_r[w][e];
-          write_nxt[w][e] = 1'b0;
-          reads_nxt[w][e] = '0;
+          reg_nxt[w][e]     = reg_r[w][e];
+          write_nxt[w][e]   = 1'b0;
+          reads_nxt[w][e]   = '0;
+          release_nxt[w][e] = '0;
         end else if (alloc_en) begin
-          reg_nxt[w][e]   = alloc_taken[e] ? alloc_reg[e] : reg_r[w][e];
-          write_nxt[w][e] = write_pending[e] || alloc_write[e];
-          reads_nxt[w][e] = reads_r[w][e] - release_reads[e] + READS_W'(alloc_reads[e]);
+          reg_nxt[w][e]     = alloc_taken[e] ? alloc_reg[e] : reg_r[w][e];
+          write_nxt[w][e]   = write_pending[e] || alloc_write[e];
+          reads_nxt[w][e]   = (outstanding[e] + READS_W'(hit_reads[e])) | READS_W'(taken_reads[e]);
+          release_nxt[w][e] = release_reads[e];
         end else begin
-          reg_nxt[w][e]   = reg_r[w][e];
-          write_nxt[w][e] = write_pending[e];
-          reads_nxt[w][e] = reads_r[w][e] - release_reads[e];
+          reg_nxt[w][e]     = reg_r[w][e];
+          write_nxt[w][e]   = write_pending[e];
+          reads_nxt[w][e]   = outstanding[e];
+          release_nxt[w][e] = release_reads[e];
         end
       end
     end
@@ -281,13 +339,15 @@ module cws_scoreboard
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      reg_r   <= '0;
-      write_r <= '0;
-      reads_r <= '0;
+      reg_r     <= '0;
+      write_r   <= '0;
+      reads_r   <= '0;
+      release_r <= '0;
     end else begin
-      reg_r   <= reg_nxt;
-      write_r <= write_nxt;
-      reads_r <= reads_nxt;
+      reg_r     <= reg_nxt;
+      write_r   <= write_nxt;
+      reads_r   <= reads_nxt;
+      release_r <= release_nxt;
     end
   end
 
@@ -349,6 +409,14 @@ module cws_scoreboard
     a_reads_no_underflow :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) reads_underflow[w] == '0)
     else $error("cws_scoreboard: pending-read count underflow in warp %0d", w);
+
+    a_take_free :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) take_busy[w] == '0)
+    else $error("cws_scoreboard: warp %0d took an entry that is still in use", w);
+
+    a_release_opens_one :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(release_opens[w]))
+    else $error("cws_scoreboard: write release opens two entries in warp %0d", w);
 
     a_reads_no_overflow :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) reads_overflow[w] == '0)
