@@ -41,37 +41,43 @@ module cws_collector
   localparam int NUM_PAIRS = (NUM_COLLECTORS * (NUM_COLLECTORS - 1)) >> 1;
 
   // Collector state
-  logic      [NUM_COLLECTORS-1:0]               busy_r;
-  logic      [NUM_COLLECTORS-1:0]               busy_nxt;
-  logic      [NUM_COLLECTORS-1:0]               fresh_r;
-  logic      [NUM_COLLECTORS-1:0]               fresh_nxt;
-  issue_t    [NUM_COLLECTORS-1:0]               uop_r;
-  issue_t    [NUM_COLLECTORS-1:0]               uop_nxt;
-  logic      [     NUM_PAIRS-1:0]               age_r;
-  logic      [     NUM_PAIRS-1:0]               age_nxt;
+  logic      [NUM_COLLECTORS-1:0]                           busy_r;
+  logic      [NUM_COLLECTORS-1:0]                           busy_nxt;
+  logic      [NUM_COLLECTORS-1:0]                           fresh_r;
+  logic      [NUM_COLLECTORS-1:0]                           fresh_nxt;
+  issue_t    [NUM_COLLECTORS-1:0]                           uop_r;
+  issue_t    [NUM_COLLECTORS-1:0]                           uop_nxt;
+  logic      [     NUM_PAIRS-1:0]                           age_r;
+  logic      [     NUM_PAIRS-1:0]                           age_nxt;
 
   // Slot state
-  logic      [NUM_COLLECTORS-1:0][NUM_SRCS-1:0] pending_r;
-  logic      [NUM_COLLECTORS-1:0][NUM_SRCS-1:0] pending_nxt;
-  logic      [NUM_COLLECTORS-1:0][NUM_SRCS-1:0] arriving_r;
-  logic      [NUM_COLLECTORS-1:0][NUM_SRCS-1:0] arriving_nxt;
-  logic      [NUM_COLLECTORS-1:0][NUM_SRCS-1:0] clear_r;
-  logic      [NUM_COLLECTORS-1:0][NUM_SRCS-1:0] clear_nxt;
-  logic      [NUM_COLLECTORS-1:0][NUM_SRCS-1:0] hit_r;
-  logic      [NUM_COLLECTORS-1:0][NUM_SRCS-1:0] hit_nxt;
-  logic      [NUM_COLLECTORS-1:0][NUM_SRCS-1:0] reuse_valid_r;
-  logic      [NUM_COLLECTORS-1:0][NUM_SRCS-1:0] reuse_valid_nxt;
-  row_data_t [NUM_COLLECTORS-1:0][NUM_SRCS-1:0] data_r;
+  logic      [NUM_COLLECTORS-1:0][ NUM_SRCS-1:0]            pending_r;
+  logic      [NUM_COLLECTORS-1:0][ NUM_SRCS-1:0]            pending_nxt;
+  logic      [NUM_COLLECTORS-1:0][ NUM_SRCS-1:0]            arriving_r;
+  logic      [NUM_COLLECTORS-1:0][ NUM_SRCS-1:0]            arriving_nxt;
+  logic      [NUM_COLLECTORS-1:0][ NUM_SRCS-1:0]            clear_r;
+  logic      [NUM_COLLECTORS-1:0][ NUM_SRCS-1:0]            clear_nxt;
+  logic      [NUM_COLLECTORS-1:0][ NUM_SRCS-1:0]            hit_r;
+  logic      [NUM_COLLECTORS-1:0][ NUM_SRCS-1:0]            hit_nxt;
+  logic      [NUM_COLLECTORS-1:0][ NUM_SRCS-1:0]            reuse_valid_r;
+  logic      [NUM_COLLECTORS-1:0][ NUM_SRCS-1:0]            reuse_valid_nxt;
+  row_data_t [NUM_COLLECTORS-1:0][ NUM_SRCS-1:0]            data_r;
+
+  // Bank requests
+  logic      [NUM_COLLECTORS-1:0][NUM_BANKS-1:0]            req_r;
+  logic      [NUM_COLLECTORS-1:0][NUM_BANKS-1:0]            req_nxt;
+  logic      [NUM_COLLECTORS-1:0][NUM_BANKS-1:0][ROW_W-1:0] req_row_r;
+  logic      [NUM_COLLECTORS-1:0][NUM_BANKS-1:0][ROW_W-1:0] req_row_nxt;
 
   // Issue, grant and dispatch decode
-  logic      [NUM_COLLECTORS-1:0]               issue_sel;
-  logic      [NUM_COLLECTORS-1:0]               dispatch_sel;
-  logic      [NUM_COLLECTORS-1:0]               reuse_drop;
-  logic      [      NUM_SRCS-1:0]               issue_kill;
-  logic      [NUM_COLLECTORS-1:0][NUM_SRCS-1:0] reuse_hit;
-  logic      [NUM_COLLECTORS-1:0][NUM_SRCS-1:0] write_hit;
-  logic      [NUM_COLLECTORS-1:0][NUM_SRCS-1:0] grant;
-  row_data_t [NUM_COLLECTORS-1:0][NUM_SRCS-1:0] bank_bus;
+  logic      [NUM_COLLECTORS-1:0]                           issue_sel;
+  logic      [NUM_COLLECTORS-1:0]                           dispatch_sel;
+  logic      [NUM_COLLECTORS-1:0]                           reuse_drop;
+  logic      [      NUM_SRCS-1:0]                           issue_kill;
+  logic      [NUM_COLLECTORS-1:0][ NUM_SRCS-1:0]            reuse_hit;
+  logic      [NUM_COLLECTORS-1:0][ NUM_SRCS-1:0]            write_hit;
+  logic      [NUM_COLLECTORS-1:0][ NUM_SRCS-1:0]            grant;
+  row_data_t [NUM_COLLECTORS-1:0][ NUM_SRCS-1:0]            bank_bus;
 
   always_comb begin
     for (int c = 0; c < NUM_COLLECTORS; c++) begin
@@ -178,6 +184,24 @@ module cws_collector
     end
   end
 
+  // Bank requests
+  // The lowest-numbered pending slot on a bank names the row. Every slot of
+  // the granted collector with that bank and row arrives together. The
+  // request is worked out from the next slot state and registered, so the
+  // bank arbiter and the RAM address start from flops.
+  always_comb begin
+    req_nxt     = '0;
+    req_row_nxt = '0;
+    for (int c = 0; c < NUM_COLLECTORS; c++) begin
+      for (int k = NUM_SRCS - 1; k >= 0; k--) begin
+        if (pending_nxt[c][k]) begin
+          req_nxt[c][uop_nxt[c].entry.src[k].bank]     = 1'b1;
+          req_row_nxt[c][uop_nxt[c].entry.src[k].bank] = uop_nxt[c].entry.src[k].row;
+        end
+      end
+    end
+  end
+
   // Control registers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -189,6 +213,8 @@ module cws_collector
       clear_r       <= '0;
       hit_r         <= '0;
       reuse_valid_r <= '0;
+      req_r         <= '0;
+      req_row_r     <= '0;
       for (int pair = 0; pair < NUM_PAIRS; pair++) begin
         age_r[pair] <= 1'b1;
       end
@@ -201,6 +227,8 @@ module cws_collector
       clear_r       <= clear_nxt;
       hit_r         <= hit_nxt;
       reuse_valid_r <= reuse_valid_nxt;
+      req_r         <= req_nxt;
+      req_row_r     <= req_row_nxt;
       age_r         <= age_nxt;
     end
   end
@@ -230,22 +258,6 @@ module cws_collector
     end
   end
 
-  // Bank requests
-  // The lowest-numbered pending slot on a bank names the row. Every slot of
-  // the granted collector with that bank and row arrives together.
-  always_comb begin
-    o_req     = '0;
-    o_req_row = '0;
-    for (int c = 0; c < NUM_COLLECTORS; c++) begin
-      for (int k = NUM_SRCS - 1; k >= 0; k--) begin
-        if (pending_r[c][k]) begin
-          o_req[c][uop_r[c].entry.src[k].bank]     = 1'b1;
-          o_req_row[c][uop_r[c].entry.src[k].bank] = uop_r[c].entry.src[k].row;
-        end
-      end
-    end
-  end
-
   // Outputs
   // A collector is not ready in the cycle after issue even when it reads
   // nothing, so every dispatch keeps the three-cycle distance from issue.
@@ -257,13 +269,36 @@ module cws_collector
     end
   end
 
-  assign o_busy = busy_r;
-  assign o_uop  = uop_r;
+  assign o_busy    = busy_r;
+  assign o_uop     = uop_r;
+  assign o_req     = req_r;
+  assign o_req_row = req_row_r;
 
   // Assertions
 `ifndef SYNTHESIS
   a_issue_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue_valid |-> !busy_r[i_issue_coll]);
+
+  // Registered requests follow the slot state
+  logic [NUM_COLLECTORS-1:0][NUM_BANKS-1:0]            req_check;
+  logic [NUM_COLLECTORS-1:0][NUM_BANKS-1:0][ROW_W-1:0] req_row_check;
+
+  always_comb begin
+    req_check     = '0;
+    req_row_check = '0;
+    for (int c = 0; c < NUM_COLLECTORS; c++) begin
+      for (int k = NUM_SRCS - 1; k >= 0; k--) begin
+        if (pending_r[c][k]) begin
+          req_check[c][uop_r[c].entry.src[k].bank]     = 1'b1;
+          req_row_check[c][uop_r[c].entry.src[k].bank] = uop_r[c].entry.src[k].row;
+        end
+      end
+    end
+  end
+
+  a_request_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (req_r == req_check) && (req_row_r == req_row_check));
 
   a_dispatch_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
