@@ -53,6 +53,8 @@ module cws_rf_bank
   row_data_t  [WBUF_ENTRIES-1:0]            data_nxt;
   logic       [     COUNT_W-1:0]            used_r;
   logic       [     COUNT_W-1:0]            used_nxt;
+  logic       [     COUNT_W-1:0]            used_keep;
+  logic       [     COUNT_W-1:0]            used_drain;
 
   // Pending fill after a drain read
   logic                                     fill_valid_r;
@@ -86,6 +88,8 @@ module cws_rf_bank
   logic                                     drain_go;
   logic                                     drain_write;
   logic                                     drain_read;
+  logic                                     read_free;
+  entry_vec_t                               drain_first;
 
   // Write into the buffer
   entry_vec_t                               write_hit;
@@ -134,15 +138,36 @@ module cws_rf_bank
   assign drain_any = |(write_candidate | read_candidate);
   assign drain_is_write = |write_candidate;
   assign drain_entry = first_entry(drain_is_write ? write_candidate : read_candidate);
-  assign drain_go = drain_any && !ram_read;
-  assign drain_write = drain_go && drain_is_write;
-  assign drain_read = drain_go && !drain_is_write;
+
+  // Drain decision
+  // The buffer lookup is the late input here, and the RAM write enable that
+  // depends on it drives every tile. Only the drain write waits for the
+  // lookup: a drain read happens with no filled entry, so no read can be
+  // served from the buffer then. The entry state takes read_free and
+  // drain_first rather than the write enable, to keep off the tile load.
+  assign read_free = !i_read_valid || read_from_buffer;
+  assign drain_write = drain_is_write && read_free;
+  assign drain_read = drain_any && !drain_is_write && !i_read_valid;
+  assign drain_go = drain_write || drain_read;
+
+  always_comb begin
+    for (int e = 0; e < WBUF_ENTRIES; e++) begin
+      drain_first[e] = write_candidate[e];
+      for (int f = 0; f < e; f++) begin
+        if (write_candidate[f]) begin
+          drain_first[e] = 1'b0;
+        end
+      end
+    end
+  end
 
   assign fill_valid_nxt = drain_read;
   assign fill_entry_nxt = drain_read ? drain_entry : fill_entry_r;
 
   // RAM port
-  assign ram_enable = ram_read || drain_go;
+  // A read served from the buffer always leaves a filled entry to drain, so
+  // the enable does not wait for the lookup.
+  assign ram_enable = i_read_valid || drain_any;
   assign ram_write = drain_write;
   assign ram_addr = ram_read ? i_read_row : row_r[drain_entry];
   assign ram_wdata = data_r[drain_entry];
@@ -185,8 +210,8 @@ module cws_rf_bank
   // no write has covered, so a write merged after the drain read survives.
   always_comb begin
     for (int e = 0; e < WBUF_ENTRIES; e++) begin
-      valid_nxt[e] = write_take[e] || (valid_r[e] && !(drain_write && (drain_entry == ENTRY_W'(e))));
-      row_nxt[e] = write_alloc[e] ? i_write.row : row_r[e];
+      valid_nxt[e] = write_take[e] || (valid_r[e] && !(drain_first[e] && read_free));
+      row_nxt[e]   = write_alloc[e] ? i_write.row : row_r[e];
 
       if (write_alloc[e]) begin
         mask_nxt[e]   = i_write.mask;
@@ -211,11 +236,16 @@ module cws_rf_bank
     end
   end
 
+  // Used count
+  // Both counts are made ahead of the buffer lookup, which only selects.
   always_comb begin
-    used_nxt = '0;
+    used_keep  = '0;
+    used_drain = '0;
     for (int e = 0; e < WBUF_ENTRIES; e++) begin
-      used_nxt = used_nxt + COUNT_W'(valid_nxt[e]);
+      used_keep  = used_keep + COUNT_W'(write_take[e] || valid_r[e]);
+      used_drain = used_drain + COUNT_W'(write_take[e] || (valid_r[e] && !drain_first[e]));
     end
+    used_nxt = read_free ? used_drain : used_keep;
   end
 
   // Control registers
@@ -276,6 +306,15 @@ module cws_rf_bank
       else $error("cws_rf_bank: row %0d buffered twice", row_r[e]);
     end
   end
+
+  a_drain_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    drain_first == (drain_is_write ? entry_vec_t'(1) << drain_entry : '0))
+  else $error("cws_rf_bank: drain entry decode out of step");
+
+  a_enable_used :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ram_enable == (ram_read || drain_go))
+  else $error("cws_rf_bank: RAM enabled with no read or drain");
 
   a_read_or_drain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(ram_read && drain_go))
