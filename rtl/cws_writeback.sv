@@ -264,24 +264,24 @@ module cws_writeback
   always_comb begin
     o_bank_write      = '0;
     o_bank_write_data = vq_data_r[head_r];
-    o_release         = '0;
     if (fixed_r.valid) begin
       o_bank_write[fixed_r.bank].valid = 1'b1;
       o_bank_write[fixed_r.bank].row   = fixed_r.row;
       o_bank_write[fixed_r.bank].mask  = fixed_r.mask;
       o_bank_write_data                = fixed_data_r;
-      o_release.valid                  = 1'b1;
-      o_release.warp                   = fixed_r.warp;
-      o_release.reg_num                = fixed_r.dst;
     end else if (var_write) begin
       o_bank_write[head.bank].valid = 1'b1;
       o_bank_write[head.bank].row   = head.row;
       o_bank_write[head.bank].mask  = head.mask;
-      o_release.valid               = 1'b1;
-      o_release.warp                = head.warp;
-      o_release.reg_num             = head.dst;
     end
   end
+
+  // Release
+  // The register fields do not wait for the bank room check, which reaches
+  // the scoreboard compares late. They are meaningful only with the valid.
+  assign o_release.valid      = fixed_r.valid || var_write;
+  assign o_release.warp       = fixed_r.valid ? fixed_r.warp : head.warp;
+  assign o_release.reg_num    = fixed_r.valid ? fixed_r.dst : head.dst;
 
   // Outputs
   assign o_booked_write_valid = fixed_r.valid;
