@@ -58,6 +58,7 @@ done
 
 include tools/synth.mk
 include formal/formal.mk
+include mutants/mutants.mk
 
 .PHONY: ci lint elab test check-tools
 
