@@ -65,7 +65,7 @@ include mutants/mutants.mk
 # Every target runs, so one CI run reports every failure.
 ci:
 	@status=0; \
-	for target in lint elab test formal; do \
+	for target in lint elab test formal mutants; do \
 	  $(MAKE) --no-print-directory $$target || status=1; \
 	done; \
 	if [ $$status -ne 0 ]; then echo "ci: FAILED"; exit 1; fi; \
