@@ -1,0 +1,581 @@
+// Transaction-level SIMT reference model of the issue stage
+
+package cws_ref_model_pkg;
+  import cws_pkg::*;
+
+  typedef logic [DATA_W-1:0] word_t;
+  typedef logic [NUM_LANES-1:0] lanes_t;
+
+  // Testbench unit opcodes
+  localparam int ALU_ADD = 0;
+  localparam int ALU_SUB = 1;
+  localparam int ALU_AND = 2;
+  localparam int ALU_OR = 3;
+  localparam int ALU_XOR = 4;
+  localparam int ALU_MOVI = 5;
+  localparam int ALU_SHL = 6;
+  localparam int ALU_SHR = 7;
+  localparam int ALU_SLT = 8;
+  localparam int ALU_LANE = 9;
+  localparam int ALU_ADDI = 10;
+  localparam int ALU_MOV = 11;
+  localparam int ALU_SEL = 12;
+  localparam int NUM_ALU_OPS = 13;
+  localparam int FMA_MAD = 0;
+  localparam int FMA_MSB = 1;
+  localparam int SFU_MIX = 0;
+  localparam int SFU_POPC = 1;
+  localparam int SFU_REV = 2;
+  localparam int LSU_LD = 0;
+  localparam int LSU_ST = 1;
+
+  localparam int NUM_REGS = 256;
+
+  // Unit semantics
+  function automatic word_t alu_lane(int op, word_t a, word_t b, word_t c, word_t imm, int lane);
+    case (op)
+      ALU_ADD:  return a + b;
+      ALU_SUB:  return a - b;
+      ALU_AND:  return a & b;
+      ALU_OR:   return a | b;
+      ALU_XOR:  return a ^ b;
+      ALU_MOVI: return imm;
+      ALU_SHL:  return a << b[4:0];
+      ALU_SHR:  return a >> b[4:0];
+      ALU_SLT:  return ($signed(a) < $signed(b)) ? 32'd1 : 32'd0;
+      ALU_LANE: return word_t'(lane);
+      ALU_ADDI: return a + imm;
+      ALU_MOV:  return a;
+      ALU_SEL:  return (c != 0) ? a : b;
+      default:  return a ^ b ^ c ^ imm;
+    endcase
+  endfunction
+
+  function automatic word_t fma_lane(int op, word_t a, word_t b, word_t c, word_t imm);
+    case (op)
+      FMA_MAD: return a * b + c;
+      FMA_MSB: return a * b - c;
+      default: return a * b + c + imm;
+    endcase
+  endfunction
+
+  function automatic word_t sfu_lane(int op, word_t a, word_t imm);
+    word_t r;
+    case (op)
+      SFU_MIX:  return {a[24:0], a[31:25]} ^ 32'h9E37_79B9;
+      SFU_POPC: return word_t'($countones(a));
+      SFU_REV: begin
+        for (int i = 0; i < DATA_W; i++) r[i] = a[DATA_W-1-i];
+        return r;
+      end
+      default:  return a ^ imm;
+    endcase
+  endfunction
+
+  // Memory contents never written
+  function automatic word_t mem_init(word_t addr);
+    return (addr * 32'h9E37_79B1) ^ 32'h5BD1_E995;
+  endfunction
+
+  // Per-warp program, indexed by pc
+  class cws_program;
+    uop_t code[int unsigned];
+
+    function void put(uop_t u);
+      code[u.pc] = u;
+    endfunction
+
+    function bit has(int unsigned pc);
+      return code.exists(pc);
+    endfunction
+
+    function uop_t get(int unsigned pc);
+      return code[pc];
+    endfunction
+  endclass
+
+  // One issued micro-op with its expected operands
+  class cws_ref_op;
+    int          warp;
+    int unsigned pc;
+    uop_t        uop;
+    lanes_t      mask;
+    longint      issue_cycle;
+    word_t       opval       [ NUM_SRCS] [NUM_LANES];
+    lanes_t      opknown     [ NUM_SRCS];
+    word_t       load_val    [NUM_LANES];
+    lanes_t      load_known;
+    bit          dst_write;
+  endclass
+
+  typedef struct {
+    int unsigned pc;
+    lanes_t      mask;
+    bit          reconv;
+  } stack_entry_t;
+
+  typedef enum int {
+    MW_IDLE,
+    MW_ACTIVE,
+    MW_WAITING,
+    MW_DONE
+  } model_warp_state_e;
+
+  typedef struct {
+    bit open;
+    int expected;
+    int launched;
+    int exited;
+    int arrived;
+  } cta_state_t;
+
+  class cws_ref_warp;
+    model_warp_state_e state;
+    int unsigned       pc;
+    int unsigned       bar_pc;
+    lanes_t            active;
+    lanes_t            live;
+    stack_entry_t      stack       [       $];
+    int                cta;
+    int                size;
+    int                base;
+    cws_program        prog;
+    word_t             regs        [NUM_REGS] [NUM_LANES];
+    lanes_t            known       [NUM_REGS];
+    event_t            expected    [       $];
+    cws_ref_op         pending     [       $];
+    int                issue_count;
+    int                max_depth;
+    bit                faulted;
+  endclass
+
+  class cws_ref_model;
+    cws_ref_warp warps       [NUM_WARPS];
+    cta_state_t  ctas        [NUM_WARPS];
+    word_t       mem         [   word_t];
+    bit          mem_unknown [   word_t];
+    int          fault_count;
+    int          total_issue;
+    string       errors      [        $];
+
+    function new();
+      for (int w = 0; w < NUM_WARPS; w++) warps[w] = new();
+      reset();
+    endfunction
+
+    function void reset();
+      for (int w = 0; w < NUM_WARPS; w++) begin
+        warps[w].state = MW_IDLE;
+        warps[w].stack.delete();
+        warps[w].expected.delete();
+        warps[w].pending.delete();
+        warps[w].issue_count = 0;
+        warps[w].max_depth = 0;
+        warps[w].faulted = 0;
+        for (int r = 0; r < NUM_REGS; r++) warps[w].known[r] = '0;
+      end
+      foreach (ctas[c]) ctas[c] = '{default: 0};
+      fault_count = 0;
+      total_issue = 0;
+    endfunction
+
+    // Memory keeps its contents over a reset, as the memory model does
+    function word_t mem_read(word_t addr, output bit is_known);
+      is_known = !mem_unknown.exists(addr);
+      if (mem.exists(addr)) return mem[addr];
+      return mem_init(addr);
+    endfunction
+
+    function void mem_write(word_t addr, word_t data, bit is_known);
+      mem[addr] = data;
+      if (is_known) mem_unknown.delete(addr);
+      else mem_unknown[addr] = 1'b1;
+    endfunction
+
+    function void note(string s);
+      errors.push_back(s);
+    endfunction
+
+    // Launch
+    function int launch_check(int w, int cta, int cta_warps, int base, int size);
+      if (warps[w].state != MW_IDLE) return LERR_BUSY;
+      if (base + size > ALLOC_UNITS || size > MAX_SIZE_UNITS) return LERR_ALLOC;
+      if (cta_warps == 0 || cta_warps > NUM_WARPS) return LERR_CTA_COUNT;
+      if (ctas[cta].open && ctas[cta].launched >= ctas[cta].expected) return LERR_CTA_FULL;
+      return LERR_NONE;
+    endfunction
+
+    function int launch(int w, int unsigned pc, lanes_t mask, int cta, int cta_warps, int base,
+                        int size, cws_program prog);
+      int cause = launch_check(w, cta, cta_warps, base, size);
+      cws_ref_warp m = warps[w];
+      if (cause != LERR_NONE) return cause;
+      if (!ctas[cta].open) ctas[cta] = '{open: 1, expected: cta_warps, default: 0};
+      ctas[cta].launched++;
+      m.state = MW_ACTIVE;
+      m.pc = pc;
+      m.active = mask;
+      m.live = mask;
+      m.stack.delete();
+      m.cta = cta;
+      m.base = base;
+      m.size = size * ALLOC_STEP;
+      m.prog = prog;
+      m.faulted = 0;
+      m.max_depth = 0;
+      for (int r = 0; r < NUM_REGS; r++) m.known[r] = '0;
+      expect_event(w, EVT_LAUNCH, pc, 0);
+      check_head(w);
+      return LERR_NONE;
+    endfunction
+
+    function void set_idle(int w);
+      warps[w].state = MW_IDLE;
+    endfunction
+
+    function void expect_event(int w, event_e kind, int unsigned pc, int cause);
+      event_t e;
+      e.kind = kind;
+      e.warp = WARP_W'(w);
+      e.pc = pc;
+      e.cause = 4'(cause);
+      warps[w].expected.push_back(e);
+    endfunction
+
+    // Fault at issue of the next micro-op
+    function int issue_fault(int w, uop_t u);
+      cws_ref_warp m = warps[w];
+      if (u.unit > UNIT_CTRL) return FAULT_BAD_UNIT;
+      if (u.unit == UNIT_CTRL && u.opcode > CTRL_BAR) return FAULT_BAD_CTRL;
+      for (int i = 0; i < NUM_SRCS; i++) begin
+        if (u.src_en[i] && u.src[i] != ZERO_REG && int'(u.src[i]) >= m.size) return FAULT_REG_RANGE;
+      end
+      if (u.dst_en && u.dst != ZERO_REG && int'(u.dst) >= m.size) return FAULT_REG_RANGE;
+      return FAULT_NONE;
+    endfunction
+
+    function void check_head(int w);
+      cws_ref_warp m = warps[w];
+      int cause;
+      if (m.state != MW_ACTIVE || !m.prog.has(m.pc)) return;
+      cause = issue_fault(w, m.prog.get(m.pc));
+      if (cause != FAULT_NONE) raise_fault(w, m.pc, cause);
+    endfunction
+
+    function void raise_fault(int w, int unsigned pc, int cause);
+      warps[w].state   = MW_DONE;
+      warps[w].faulted = 1;
+      fault_count++;
+      expect_event(w, EVT_FAULT, pc, cause);
+      warp_leaves_cta(w);
+    endfunction
+
+    function void warp_leaves_cta(int w);
+      int c = warps[w].cta;
+      ctas[c].exited++;
+      evaluate_barrier(c);
+      if (ctas[c].exited >= ctas[c].expected) ctas[c].open = 0;
+    endfunction
+
+    function void evaluate_barrier(int c);
+      if (ctas[c].arrived == 0 || ctas[c].arrived != ctas[c].expected - ctas[c].exited) return;
+      ctas[c].arrived = 0;
+      for (int w = 0; w < NUM_WARPS; w++) begin
+        if (warps[w].state == MW_WAITING && warps[w].cta == c) begin
+          warps[w].state = MW_ACTIVE;
+          warps[w].pc = warps[w].bar_pc + 1;
+          expect_event(w, EVT_RESUME, warps[w].pc, 0);
+          check_head(w);
+        end
+      end
+    endfunction
+
+    // Operand values as the collector must deliver them
+    function void read_sources(int w, cws_ref_op op);
+      for (int i = 0; i < NUM_SRCS; i++) begin
+        if (op.uop.src_en[i] && op.uop.src[i] != ZERO_REG) begin
+          for (int l = 0; l < NUM_LANES; l++) op.opval[i][l] = warps[w].regs[op.uop.src[i]][l];
+          op.opknown[i] = warps[w].known[op.uop.src[i]];
+        end else begin
+          for (int l = 0; l < NUM_LANES; l++) op.opval[i][l] = '0;
+          op.opknown[i] = '1;
+        end
+      end
+    endfunction
+
+    // Reconvergence pop shared by SYNC and EXIT
+    function int pop_stack(int w, bit orphan_check, lanes_t live, ref stack_entry_t stk[$],
+                           output lanes_t active, output int unsigned pc);
+      stack_entry_t e;
+      bit reconv_below = 0;
+      active = '0;
+      pc = 0;
+      if (stk.size() == 0) return FAULT_STACK_UNDER;
+      if (orphan_check && !stk[$].reconv) begin
+        for (int i = 0; i < stk.size() - 1; i++) if (stk[i].reconv) reconv_below = 1;
+        if (!reconv_below) return FAULT_ORPHAN_SYNC;
+      end
+      do begin
+        if (stk.size() == 0) return FAULT_STACK_UNDER;
+        e = stk.pop_back();
+        active = e.mask & live;
+        pc = e.pc;
+      end while (active == '0);
+      return FAULT_NONE;
+    endfunction
+
+    function bit push_ok(int w);
+      return warps[w].stack.size() < STACK_DEPTH;
+    endfunction
+
+    function void push(int w, int unsigned pc, lanes_t mask, bit reconv);
+      stack_entry_t e;
+      e.pc = pc;
+      e.mask = mask;
+      e.reconv = reconv;
+      warps[w].stack.push_back(e);
+      if (warps[w].stack.size() > warps[w].max_depth) warps[w].max_depth = warps[w].stack.size();
+    endfunction
+
+    function void resume(int w, int unsigned pc);
+      warps[w].pc = pc;
+      expect_event(w, EVT_RESUME, pc, 0);
+      check_head(w);
+    endfunction
+
+    function void exec_ctrl(int w, uop_t u);
+      cws_ref_warp m = warps[w];
+      lanes_t taken, new_active;
+      int unsigned new_pc;
+      stack_entry_t stk[$];
+      int cause;
+      case (u.opcode)
+        CTRL_BRA: begin
+          if (!u.src_en[0]) taken = m.active;
+          else if (u.src[0] == ZERO_REG) taken = '0;
+          else begin
+            for (int l = 0; l < NUM_LANES; l++) taken[l] = (m.regs[u.src[0]][l] != 0);
+            if ((m.active & ~m.known[u.src[0]]) != '0)
+              note($sformatf("model: warp %0d BRA at pc %0d reads an unwritten condition", w, u.pc
+                   ));
+            taken &= m.active;
+          end
+          if (taken == m.active) resume(w, u.target);
+          else if (taken == '0) resume(w, u.pc + 1);
+          else if (!push_ok(w)) raise_fault(w, u.pc, FAULT_STACK_OVER);
+          else if (u.target > u.pc) begin
+            push(w, u.pc + 1, m.active & ~taken, 0);
+            m.active = taken;
+            resume(w, u.target);
+          end else begin
+            push(w, u.target, taken, 0);
+            m.active = m.active & ~taken;
+            resume(w, u.pc + 1);
+          end
+        end
+        CTRL_SSY: begin
+          if (!push_ok(w)) raise_fault(w, u.pc, FAULT_STACK_OVER);
+          else begin
+            push(w, u.target, m.active, 1);
+            resume(w, u.pc + 1);
+          end
+        end
+        CTRL_SYNC: begin
+          stk   = m.stack;
+          cause = pop_stack(w, 1, m.live, stk, new_active, new_pc);
+          if (cause != FAULT_NONE) raise_fault(w, u.pc, cause);
+          else begin
+            m.stack  = stk;
+            m.active = new_active;
+            resume(w, new_pc);
+          end
+        end
+        CTRL_EXIT: begin
+          if ((m.live & ~m.active) == '0) begin
+            m.live   = '0;
+            m.active = '0;
+            m.state  = MW_DONE;
+            expect_event(w, EVT_EXIT, 0, 0);
+            warp_leaves_cta(w);
+          end else begin
+            stk   = m.stack;
+            cause = pop_stack(w, 0, m.live & ~m.active, stk, new_active, new_pc);
+            if (cause != FAULT_NONE) raise_fault(w, u.pc, cause);
+            else begin
+              m.live   = m.live & ~m.active;
+              m.stack  = stk;
+              m.active = new_active;
+              resume(w, new_pc);
+            end
+          end
+        end
+        CTRL_BAR: begin
+          m.state  = MW_WAITING;
+          m.bar_pc = u.pc;
+          ctas[m.cta].arrived++;
+          evaluate_barrier(m.cta);
+        end
+        default: note($sformatf("model: warp %0d bad control opcode issued", w));
+      endcase
+    endfunction
+
+    function void exec_unit(int w, cws_ref_op op);
+      cws_ref_warp m = warps[w];
+      uop_t u = op.uop;
+      word_t res[NUM_LANES];
+      lanes_t res_known = '0;
+      word_t addr;
+      bit k;
+      read_sources(w, op);
+      op.load_known = '0;
+      for (int l = 0; l < NUM_LANES; l++) begin
+        bit in_known = op.opknown[0][l] && op.opknown[1][l] && op.opknown[2][l];
+        res[l] = '0;
+        op.load_val[l] = '0;
+        if (!op.mask[l]) continue;
+        case (u.unit)
+          UNIT_ALU: begin
+            res[l] = alu_lane(u.opcode, op.opval[0][l], op.opval[1][l], op.opval[2][l], u.imm, l);
+            res_known[l] = in_known || u.opcode == ALU_MOVI || u.opcode == ALU_LANE;
+          end
+          UNIT_FMA: begin
+            res[l] = fma_lane(u.opcode, op.opval[0][l], op.opval[1][l], op.opval[2][l], u.imm);
+            res_known[l] = in_known;
+          end
+          UNIT_SFU: begin
+            res[l] = sfu_lane(u.opcode, op.opval[0][l], u.imm);
+            res_known[l] = op.opknown[0][l];
+          end
+          default: begin
+            if (u.opcode == LSU_LD || u.opcode == LSU_ST) begin
+              if (!op.opknown[0][l])
+                note($sformatf("model: warp %0d pc %0d address from an unwritten register", w, u.pc
+                     ));
+              addr = op.opval[0][l] + u.imm;
+              if (u.opcode == LSU_LD) begin
+                res[l] = mem_read(addr, k);
+                op.load_val[l] = res[l];
+                op.load_known[l] = k;
+                res_known[l] = k;
+              end else begin
+                mem_write(addr, op.opval[1][l], op.opknown[1][l]);
+                res_known[l] = 1'b1;
+              end
+            end else res_known[l] = 1'b1;
+          end
+        endcase
+      end
+      op.dst_write = u.dst_en && u.dst != ZERO_REG;
+      if (op.dst_write) begin
+        for (int l = 0; l < NUM_LANES; l++) begin
+          if (op.mask[l]) begin
+            m.regs[u.dst][l]  = res[l];
+            m.known[u.dst][l] = res_known[l];
+          end
+        end
+      end
+      m.pending.push_back(op);
+    endfunction
+
+    // One traced issue; returns the micro-op record or null on a mismatch
+    function cws_ref_op step_issue(int w, int unsigned pc, lanes_t mask, longint cycle);
+      cws_ref_warp m = warps[w];
+      cws_ref_op op;
+      uop_t u;
+      if (m.state != MW_ACTIVE) begin
+        note($sformatf(
+             "trace: warp %0d issued pc %0d while the model has it %s", w, pc, m.state.name()));
+        return null;
+      end
+      if (pc != m.pc || mask != m.active) begin
+        note($sformatf(
+             "trace: warp %0d issued pc %0d mask %08h, model expects pc %0d mask %08h",
+             w,
+             pc,
+             mask,
+             m.pc,
+             m.active
+             ));
+        return null;
+      end
+      if (!m.prog.has(pc)) begin
+        note($sformatf("trace: warp %0d issued pc %0d outside its program", w, pc));
+        return null;
+      end
+      u = m.prog.get(pc);
+      m.issue_count++;
+      total_issue++;
+      op = new();
+      op.warp = w;
+      op.pc = pc;
+      op.uop = u;
+      op.mask = mask;
+      op.issue_cycle = cycle;
+      if (u.unit == UNIT_CTRL) begin
+        m.pc = pc + 1;
+        exec_ctrl(w, u);
+      end else begin
+        m.pc = pc + 1;
+        exec_unit(w, op);
+        check_head(w);
+      end
+      return op;
+    endfunction
+
+    // Dispatch of an issued micro-op; unit order rule for the LSU
+    function cws_ref_op take_dispatch(int w, int unsigned pc, output bit lsu_order_ok);
+      cws_ref_warp m = warps[w];
+      bit older_lsu = 0;
+      lsu_order_ok = 1;
+      foreach (m.pending[i]) begin
+        if (m.pending[i].pc == pc) begin
+          cws_ref_op op = m.pending[i];
+          if (op.uop.unit == UNIT_LSU && older_lsu) lsu_order_ok = 0;
+          m.pending.delete(i);
+          return op;
+        end
+        if (m.pending[i].uop.unit == UNIT_LSU) older_lsu = 1;
+      end
+      return null;
+    endfunction
+
+    function string check_event(event_t e);
+      int w = int'(e.warp);
+      event_t x;
+      if (warps[w].expected.size() == 0)
+        return $sformatf(
+            "event: unexpected %s warp %0d pc %0d cause %0d", event_e'(e.kind), w, e.pc, e.cause
+        );
+      x = warps[w].expected.pop_front();
+      if (x.kind != e.kind || x.pc != e.pc || x.cause != e.cause)
+        return $sformatf(
+            "event: warp %0d got %s pc %0d cause %0d, model expects %s pc %0d cause %0d",
+            w,
+            event_e'(e.kind),
+            e.pc,
+            e.cause,
+            event_e'(x.kind),
+            x.pc,
+            x.cause
+        );
+      return "";
+    endfunction
+
+    function bit warp_finished(int w);
+      return (warps[w].state == MW_DONE || warps[w].state == MW_IDLE)
+          && warps[w].expected.size() == 0;
+    endfunction
+
+    function bit all_finished();
+      for (int w = 0; w < NUM_WARPS; w++) if (!warp_finished(w)) return 0;
+      return 1;
+    endfunction
+
+    function int pending_dispatches();
+      int n = 0;
+      for (int w = 0; w < NUM_WARPS; w++) n += warps[w].pending.size();
+      return n;
+    endfunction
+  endclass
+
+endpackage
