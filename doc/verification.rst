@@ -1,0 +1,449 @@
+Cuyuni-WS verification
+======================
+
+The top-level testbench drives the issue stage through its ports only. A
+front-end model fills each warp's micro-ops, four port models play the
+execution units over one memory, an APB4 driver launches warps and reads the
+registers, and every transaction that leaves the block is checked against a
+transaction-level SIMT reference model. The model and the tests are written
+from the Cuyuni-WS interface specification, without reference to the RTL.
+Where the two disagree, the specification decides.
+
+Testbench structure
+-------------------
+
+``tb_top`` instantiates ``cws_top`` at full size in the stack build. All
+inputs are driven at the falling clock edge and all outputs are sampled at
+the rising edge, so both simulators see the same cycle-accurate behaviour.
+Every model draws random numbers from its own xorshift generator seeded from
+``+seed``, and no model depends on initial values of the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Part
+     - What it does
+   * - Reference model
+     - ``cws_ref_model_pkg`` holds the register values of every warp and
+       lane, the active and live masks, the 8-entry reconvergence stack, the
+       CTA state and a memory. It steps a warp each time the issue trace
+       shows it, so it checks the pc and mask of every issued micro-op and
+       predicts the operand values, the load values and the events of the
+       warp.
+   * - Front end
+     - Sends each warp's program from the LAUNCH or RESUME pc, stops after a
+       control micro-op, and stops for good at EXIT or FAULT. It refills the
+       warp with the fewest buffered micro-ops first and can add random gaps.
+   * - ALU and FMA ports
+     - Return exactly one result 4 (ALU) or 6 (FMA) cycles after each
+       dispatch with a destination. Lanes outside the dispatch mask carry
+       random data, so a write outside the mask shows up at the next read.
+   * - SFU port
+     - Randomized ready and latency, results returned in any order.
+   * - LSU port
+     - Randomized ready and latency. It performs and returns each warp's
+       requests in order and lets warps overtake each other. A hold can
+       delay one warp by a fixed number of cycles. Each load is compared at
+       the moment it is performed with the value the model predicts.
+   * - APB driver
+     - One setup cycle and access cycles until PREADY, with PSLVERR checked
+       on every access.
+   * - Checkers
+     - Listed below. A watchdog fails any test that runs past 400,000 cycles
+       or waits too long for the warps to finish.
+
+The checks run in every test:
+
+* Every traced micro-op matches the model's next (pc, mask) for its warp, so
+  the per-warp issue count and (pc, mask) sequence equal the model's exactly.
+* Every dispatch matches one issued micro-op of its warp and pc (exactly
+  once), comes on the right port, and carries the expected opcode, immediate,
+  destination and mask. Every source is compared in every active lane,
+  including zero for disabled sources and R255.
+* LSU micro-ops of one warp are dispatched in program order, at most one
+  dispatch starts per cycle, and an SFU or LSU dispatch stays unchanged until
+  it is taken.
+* Every event matches the head of the model's expected events for its warp.
+* At the end the model must have seen every warp finish, no issued micro-op
+  may be left undispatched, every port must be empty, WARP_STATUS must show
+  every warp idle, the memory must equal the model's, and the counters must
+  satisfy the sum rule (read while idle, so only STALL_COUNT[0] moves between
+  the first and last read).
+* During reset every ready output is low, and from the second edge in reset
+  every valid output is low.
+
+Register values reach the checkers through the operands of later micro-ops.
+Most kernels end with a store of every register, which puts each final value
+on the LSU port where it is compared lane by lane.
+
+Testbench unit semantics
+------------------------
+
+The block passes ALU, FMA, SFU and LSU opcodes through unchanged. The
+testbench gives them the following meaning. Operands are a, b and c (sources
+0 to 2), imm is the immediate and lane is the lane number.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 10 18 60
+
+   * - Unit
+     - Opcode
+     - Name
+     - Result per lane
+   * - ALU
+     - 0
+     - ADD
+     - a + b
+   * - ALU
+     - 1
+     - SUB
+     - a - b
+   * - ALU
+     - 2, 3, 4
+     - AND, OR, XOR
+     - a & b, a | b, a ^ b
+   * - ALU
+     - 5
+     - MOVI
+     - imm
+   * - ALU
+     - 6, 7
+     - SHL, SHR
+     - a shifted left or right (logical) by b[4:0]
+   * - ALU
+     - 8
+     - SLT
+     - 1 if a < b as signed numbers, else 0
+   * - ALU
+     - 9
+     - LANE
+     - lane
+   * - ALU
+     - 10
+     - ADDI
+     - a + imm
+   * - ALU
+     - 11
+     - MOV
+     - a
+   * - ALU
+     - 12
+     - SEL
+     - a if c is non-zero, else b
+   * - ALU
+     - others
+     -
+     - a ^ b ^ c ^ imm
+   * - FMA
+     - 0
+     - MAD
+     - a * b + c (low 32 bits)
+   * - FMA
+     - 1
+     - MSB
+     - a * b - c
+   * - FMA
+     - others
+     -
+     - a * b + c + imm
+   * - SFU
+     - 0
+     - MIX
+     - a rotated left by 7, XOR 0x9E3779B9
+   * - SFU
+     - 1
+     - POPC
+     - number of ones in a
+   * - SFU
+     - 2
+     - REV
+     - a with its bits reversed
+   * - SFU
+     - others
+     -
+     - a ^ imm
+   * - LSU
+     - 0
+     - LD
+     - memory word at a + imm
+   * - LSU
+     - 1
+     - ST
+     - writes b to the word at a + imm, returns a completion
+   * - LSU
+     - others
+     -
+     - no memory access, returns a completion
+
+Memory is word addressed. A word never written reads as
+``(address * 0x9E3779B1) ^ 0x5BD1E995``. Within one store the lanes are
+written in increasing order. The tests keep every warp in its own address
+range, except where warps exchange data across a CTA barrier.
+
+Reference model rules
+---------------------
+
+The model follows the divergence, CTA barrier, launch and fault rules of the
+interface specification. A few points the specification leaves to the reader
+are settled as follows, and the tests avoid the cases where another reading
+would give a different result.
+
+* A fault at issue (bad unit, bad control opcode, register out of range) is
+  not traced. A stack fault (overflow, underflow, orphan SYNC) is found when
+  the control micro-op resolves, so that micro-op is traced.
+* EXIT that leaves live threads pops as SYNC does but without the orphan
+  check. In every test an EXIT inside a divergent region has a
+  reconvergence entry below it, so both readings agree.
+* Register contents are unknown after launch. The model tracks which lanes
+  of which registers are known and compares only those. Every kernel writes
+  its registers before it reads them.
+* The model applies a store to its memory when the store issues. This gives
+  the right order because warps share data only across a CTA barrier.
+* A reset drops the model's in-flight work and takes the memory from the LSU
+  model, because stores that were never performed are lost.
+* The first cycle after reset is the cycle at whose end the block first sees
+  ``i_rst_n`` high. CYCLE_COUNT reads n in the n-th cycle after that one.
+
+Tests
+-----
+
+Each test is selected with ``+test=NAME`` and ``+seed=N`` and ends with one
+``PASS: NAME`` or ``FAIL: NAME (<n> errors)`` line. The list that CI runs,
+one ``NAME SEED`` a line, is in ``dv/tests/tests.txt``. Findings in the
+last column refer to the rows of the Cuyuni-WS design review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 52 18
+
+   * - Test
+     - What it covers
+     - Finding
+   * - ``smoke``
+     - One warp, a few ALU operations, register dump, EXIT.
+     -
+   * - ``fma_three_sources_one_bank``
+     - Chains of three-source FMAs whose operands and destination all sit in
+       one bank, on six warps.
+     -
+   * - ``war_stalled_collector``
+     - A younger short-latency write to a register that an older SFU, LSU or
+       one-bank FMA micro-op still has to read, with SFU and LSU ready low
+       85% of the time.
+     -
+   * - ``nested_divergence_full_depth``
+     - Four nested if-else levels (SSY plus divergent BRA each) reach 8 stack
+       entries, with uniformly taken, never taken and unconditional branches
+       at the innermost level, under four launch masks.
+     -
+   * - ``partial_exit_divergent``
+     - Threads exit on one path of nested divergent regions, the rest
+       reconverge and finish.
+     - 4
+   * - ``cta_barrier_diverged``
+     - Four warps reach BAR on one path while the other path waits on the
+       stack, exchanging stored data across the barrier.
+     -
+   * - ``gto_back_to_back_issue``
+     - One warp issues on consecutive cycles under greedy-then-oldest, and
+       four warps finish in launch order.
+     - listed
+   * - ``rr_issue_bound``
+     - 16 ready warps under round-robin. The longest run of issue cycles
+       between two issues of one warp must be at most 16.
+     -
+   * - ``policy_switch``
+     - POLICY written while 16 warps issue, then the round-robin bound is
+       measured and the policy written back.
+     -
+   * - ``launch_refusals``
+     - Busy, allocation (past the file and over 32 steps), CTA count (0 and
+       17) and CTA full refusals with LAUNCH_ERR cause and warp, the first
+       cause kept until cleared, descriptor registers kept, a zero-size
+       allocation accepted and then faulting.
+     -
+   * - ``launch_burst``
+     - 16 launches with only the CTA field and allocation rewritten between
+       them, LAUNCH events still pending while the next launch is written.
+     -
+   * - ``fault_full_buffer_relaunch``
+     - A bad-unit fault with both buffer entries full, the fault registers,
+       then a relaunch of the slot at other pcs (a leftover micro-op would
+       show as a wrong pc).
+     - listed
+   * - ``cta_release_with_fault_and_branch``
+     - A CTA of 15 warps released by a faulting warp, next to a warp that
+       resolves branches every few cycles, so that 16 events are pending at
+       once.
+     - listed
+   * - ``cta_partial_launch``
+     - Two warps of a CTA of four wait at BAR while the others are not yet
+       launched (WARP_STATUS checked), the release comes with the last launch.
+     -
+   * - ``read_after_writeback_busy_bank``
+     - Dependent chains in one warp while seven warps read and write the same
+       bank.
+     - listed
+   * - ``lsu_order_bank_conflict``
+     - A store held by a bank conflict followed by a load of the same address
+       from the same warp.
+     - 1
+   * - ``bar_store_visibility``
+     - Warp 0 stores and reaches BAR, warp 1 passes BAR and loads. The LSU
+       holds warp 0's requests 300 cycles and lets warp 1 overtake.
+     - 16
+   * - ``bar_after_store_lsu_stalled``
+     - The same with the LSU ready only 10% of the time.
+     - 1
+   * - ``reuse_stale_after_write``
+     - A reuse-flagged load waits on a stalled LSU while a younger write to
+       the reused register issues, and reuse chains over a rewritten
+       register.
+     - 3
+   * - ``reuse_after_relaunch``
+     - A warp ends on a reuse-flagged micro-op and the slot is relaunched
+       three times with new values in the reused register.
+     - 3
+   * - ``r255_sources_and_destination``
+     - 2,100 micro-ops with R255 as every source and as destination on every
+       port, followed by normal work, and a zero-size warp running R255-only
+       code.
+     - listed
+   * - ``load_under_alu_stream_one_bank``
+     - 15 warps stream ALU results into bank 0 while loads of warp 0 wait for
+       writeback. Each load result must be used within 64 cycles of its
+       return.
+     - listed
+   * - ``lsu_long_backpressure``
+     - LSU ready held low for 3,000 cycles with loads, stores, ALU and FMA
+       work on eight warps.
+     -
+   * - ``divergent_loads_and_sfu``
+     - Nested divergence with loads, stores and SFU operations on both paths,
+       eight warps.
+     - 2
+   * - ``waw_variable_latency``
+     - Back-to-back writes of one register from SFU, LSU, ALU and FMA with
+       latencies up to 80 cycles.
+     -
+   * - ``stack_overflow_fault``
+     - The ninth push by SSY and by a divergent BRA faults with cause 4 at its
+       pc. A full stack without a further push unwinds cleanly.
+     -
+   * - ``loop_varying_trip_counts``
+     - A loop whose threads leave after 1 to 32 iterations (backward-branch
+       rule) with loads, stores and SFU work inside, must not fault.
+     - listed
+   * - ``fault_with_work_in_flight``
+     - A register fault while loads, stores, FMA and SFU work of the warp are
+       in flight. WARP_STATUS must show draining, then idle, then the slot is
+       relaunched.
+     -
+   * - ``fault_causes_and_status``
+     - Register out of range (source, third source, destination, zero-size
+       allocation), bad unit 5 to 7 over a register fault, bad control
+       opcodes (BSSY, BSYNC, 9, 255), SYNC on an empty stack and an orphan
+       SYNC, each with FAULT_STATUS, FAULT_PC, FAULT_COUNT and their clear.
+     -
+   * - ``cta_barrier_after_fault``
+     - A warp faults with loads held in the LSU. The three other warps of its
+       CTA wait at BAR and must be released only after its last load result.
+     - 20
+   * - ``reset_with_loads_in_flight``
+     - Reset alone for four cycles in the middle of random traffic, a fill
+       and an APB read of ID in the first cycle after it, then a new workload.
+     - 21
+   * - ``apb_regs``
+     - Reset values, read-only and write-only behaviour, PSLVERR for unmapped,
+       unaligned, read-only and partial-strobe writes with no effect, field
+       read-back, STALL_COUNT[1] at a barrier, counter clear timing and the
+       sum rule.
+     -
+   * - ``random`` and ``random_long``
+     - Random structured programs on 16 warps in CTAs of one to four:
+       ALU, FMA, SFU and LSU operations on random registers, random reuse
+       flags, nested if-else, divergent loops, BAR, about one warp in ten
+       ending in a fault, random launch masks, fill gaps, SFU and LSU
+       backpressure and latency, LSU holds, random policy writes, two waves
+       of launches.
+     -
+   * - ``perf_alu``
+     - Issue rate over 20,000 cycles, 16 warps, independent two-source ALU
+       work, target at least 0.92.
+     -
+   * - ``perf_fma``
+     - The same with three-source FMA work, target at least 0.80.
+     -
+   * - ``perf_latency``
+     - Issue-to-dispatch latency of isolated micro-ops on all four ports over
+       20,000 cycles, target 3 cycles for every one.
+     -
+   * - ``perf_mixed_alu_fma``
+     - Issue rate of alternating ALU and FMA work over 5,000 cycles, reported
+       without a target.
+     - 15
+
+Cover points
+------------
+
+The tests are built so that each of these happens. The reference model
+records the stack depth, and the logs report the counts.
+
+* Stack depth of 8 entries reached without a fault, and a ninth push.
+* Divergent forward and backward branches, uniform taken, uniform not taken,
+  unconditional and R255 branches.
+* EXIT leaving live threads, EXIT of the last threads, faults of every stack
+  build cause.
+* A barrier released by arrival, by an exit and by a drained fault, and a
+  barrier reached before the CTA is fully launched.
+* Every launch refusal cause, and every PSLVERR case.
+* SFU and LSU dispatch held by ready, SFU results out of order, LSU results
+  out of order across warps.
+* Back-to-back issue from one warp, and 16 warps issuing under both policies.
+
+Results
+-------
+
+The whole list was run with both simulators on the same tree, at the seeds in
+``dv/tests/tests.txt``. Every test passed. The measured figures were:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Measured
+     - Target
+   * - ALU issue rate, 16 warps
+     - 1.000
+     - at least 0.92
+   * - FMA issue rate, 16 warps
+     - 0.995
+     - at least 0.80
+   * - Issue to dispatch, no conflict
+     - 3 cycles for every dispatch
+     - 3 cycles
+   * - Longest round-robin gap
+     - 16 issue cycles
+     - at most 16
+   * - Load result to first use under an ALU stream
+     - 3 cycles
+     - at most 64
+   * - Mixed ALU and FMA issue rate
+     - 0.898
+     - none
+
+Besides the listed seeds, ``random`` passed on seeds 1, 2, 4 to 7 and 10 to
+40, and ``random_long`` on seeds 3, 8 and 41 to 43, under Verilator only.
+The Verilator build of the testbench with the design takes about 3 minutes
+with 8 compile jobs and about 12 minutes with one, most of it in the design's
+sequential logic. The whole list then runs in about 20 seconds on 6 cores.
+A single warp alone issues about 0.44 micro-ops per cycle, because its
+buffer does not take a fill in a cycle in which both entries are full. The
+specification allows this, and with two or more warps the rate is not
+limited by it.
+
+Not covered yet: the barrier build (not built), the exact cycle in which a
+POLICY write takes effect, the stall causes other than 0 and 1 one by one,
+FAULT_COUNT saturation and counter wrap, and line and branch coverage.
