@@ -31,7 +31,6 @@ The barrier build is not built yet, so its rows have no test that can run.
        micro-op of its warp is in a collector. The LSU keeps one warp's
        requests in order.
      - ``lsu_order_bank_conflict`` and ``bar_after_store_lsu_stalled``
-       (planned)
    * - 2
      - SFU and LSU results carried no lane mask. A load issued with lanes 0
        to 15 active returns 32 lanes and overwrites the values of the stacked
@@ -39,7 +38,7 @@ The barrier build is not built yet, so its rows have no test that can run.
      - high
      - SFU and LSU results carry the dispatched mask back. ALU and FMA writes
        take the mask from the booked slot.
-     - ``divergent_loads_and_sfu`` (planned)
+     - ``divergent_loads_and_sfu``
    * - 3
      - A reuse copy survives a younger write. A load with reuse on R2 waits
        in its collector while a younger IADD to R2 issues elsewhere and
@@ -49,7 +48,7 @@ The barrier build is not built yet, so its rows have no test that can run.
      - Each slot has a reuse-valid bit, cleared by any write to the tagged
        register, when the warp issues into another collector, and at launch,
        exit and fault.
-     - ``reuse_stale_after_write`` and ``reuse_after_relaunch`` (planned)
+     - ``reuse_stale_after_write`` and ``reuse_after_relaunch``
    * - 4
      - A partial EXIT in the stack build had no defined outcome. Lanes 0 to
        15 exit on one path while lanes 16 to 31 wait on the stack, and the
@@ -57,7 +56,8 @@ The barrier build is not built yet, so its rows have no test that can run.
      - high
      - An EXIT that leaves live threads pops as SYNC does and resumes at the
        popped pc.
-     - ``partial_exit_divergent`` (planned), in both builds
+     - ``partial_exit_divergent`` in the stack build (planned for the barrier
+       build)
    * - 5
      - Barrier build. An EXIT that completes a convergence barrier or a CTA
        arrival is never noticed. One group parks at BSYNC B0, the other group
@@ -84,7 +84,7 @@ The barrier build is not built yet, so its rows have no test that can run.
      - high
      - At fill R255 becomes a zero source or no destination, and it takes no
        scoreboard entry, booking or credit.
-     - ``r255_sources_and_destination`` (planned), long enough to use every
+     - ``r255_sources_and_destination``, long enough to use every
        credit many times
    * - 8
      - A full-mask write-buffer hit can lose its data to a drain in the same
@@ -92,15 +92,15 @@ The barrier build is not built yet, so its rows have no test that can run.
        drained.
      - medium
      - The buffered data is captured when the read is granted.
-     - ``read_after_writeback_busy_bank`` (planned)
+     - ``read_after_writeback_busy_bank``
    * - 9
      - A write that merges into a partial entry between the read and the
        write of its read-modify-write drain is lost when the drain writes the
        older data.
      - medium
      - The RAM data fills only lanes that no write has covered.
-     - Unit test of the bank with back-to-back partial writes to one row
-       during a drain (planned)
+     - ``tb_rf_bank``, with back-to-back partial writes to one row during a
+       drain, and the bank proof of ``make formal``
    * - 10
      - The 16-cycle anti-starvation rule frees a writeback slot but not a
        write-buffer entry, so a load whose bank is kept full by ALU bookings
@@ -108,7 +108,7 @@ The barrier build is not built yet, so its rows have no test that can run.
      - medium
      - After 16 cycles dispatch stops booking both slots and entries in the
        bank of the waiting result until it is written.
-     - ``load_under_alu_stream_one_bank`` (planned) and an assertion on the
+     - ``load_under_alu_stream_one_bank`` and an assertion on the
        bound
    * - 11
      - A faulted warp's second buffer entry was not flushed and idle warps
@@ -117,7 +117,7 @@ The barrier build is not built yet, so its rows have no test that can run.
      - medium
      - Buffers are flushed at launch, exit and fault, and ready is low for
        idle and draining warps.
-     - ``fault_full_buffer_relaunch`` (planned)
+     - ``fault_full_buffer_relaunch``
    * - 12
      - The issue pick does not fit in 2.5 ns. Scoreboard compare, entry
        counting, the pick over 16 warps and the micro-op multiplexer are
@@ -125,15 +125,17 @@ The barrier build is not built yet, so its rows have no test that can run.
      - medium
      - Eligibility is registered one cycle ahead from both buffer entries,
        and the issuing warp's second entry is checked against its first.
-     - ``make synth`` timing of the issue path (not yet run) and
-       ``gto_back_to_back_issue`` (planned)
+     - ``make synth`` timing of the issue path (met at 2.5 ns) and
+       ``gto_back_to_back_issue``
    * - 13
      - The event channel has no ready and no priority, so a FAULT and a
        RESUME in one cycle lose one event and hang a warp.
      - medium
      - One pending-event register per warp, sent round-robin.
-     - ``cta_release_with_fault_and_branch`` (planned), 16 warps released
-       together with a fault and a branch resolution in the same cycle
+     - ``cta_release_with_fault_and_branch``. From the ports the test gets
+       14 barrier releases, a fault and a branch resolution pending
+       together, but it cannot force them into one cycle. The warp table's
+       own assertions check that no event is lost.
    * - 14
      - The layout at 8 warps and 16 lanes is about 110,000 cells, above the
        40,000 cells at which a block may be split.
@@ -141,14 +143,15 @@ The barrier build is not built yet, so its rows have no test that can run.
      - No split. The layout size is fixed at 8 warps and 16 lanes, and the
        router takes a block of this size whole. The architecture states the
        estimate.
-     - ``make pnr`` (not yet run)
+     - ``make pnr`` (not written yet). Synthesis at the layout size gives
+       about 227,000 cells, twice the estimate.
    * - 15
      - Mixed ALU and FMA code loses writeback slots when a 6-cycle booking
        blocks a later 4-cycle one.
      - low
      - None. Neither throughput target mixes the two, and dispatch takes
        another ready collector. The loss is a known limitation.
-     - Mixed-work throughput in ``perf_mixed_alu_fma`` (planned)
+     - Mixed-work throughput in ``perf_mixed_alu_fma``
    * - 16
      - A CTA barrier did not make one warp's stores visible to another
        warp's loads. A warp stores, reaches BAR and is released while its
@@ -157,14 +160,14 @@ The barrier build is not built yet, so its rows have no test that can run.
      - high
      - Stores return a completion on the LSU result port. A BAR dispatches
        only when its warp has no LSU micro-op outstanding.
-     - ``bar_store_visibility`` (planned)
+     - ``bar_store_visibility``
    * - 17
      - A loop with varying trip counts overflowed the reconvergence stack,
        because each divergent backward branch pushed another entry.
      - high
      - A divergent backward branch pushes the taken path and runs the
        fall-through path.
-     - ``loop_varying_trip_counts`` (planned)
+     - ``loop_varying_trip_counts`` and ``tb_div_stack``
    * - 18
      - Barrier build. The thread-group election rule was ambiguous, and one
        reading of it starves a lock holder.
@@ -185,7 +188,7 @@ The barrier build is not built yet, so its rows have no test that can run.
      - high
      - A faulted warp counts as exited once it has drained, and the barrier
        is evaluated again then.
-     - ``cta_barrier_after_fault`` (planned)
+     - ``cta_barrier_after_fault``
    * - 21
      - A load result from before a reset could be written into a relaunched
        warp.
@@ -193,4 +196,4 @@ The barrier build is not built yet, so its rows have no test that can run.
      - The specification requires execution units to share the block's reset
        and never to return a result for a dispatch made before it. The
        testbench resets its units with the block.
-     - ``reset_with_loads_in_flight`` (planned)
+     - ``reset_with_loads_in_flight``
