@@ -205,6 +205,9 @@ would give a different result.
   model, because stores that were never performed are lost.
 * The first cycle after reset is the cycle at whose end the block first sees
   ``i_rst_n`` high. CYCLE_COUNT reads n in the n-th cycle after that one.
+* The pick in a cycle is the micro-op traced in that cycle. A POLICY write
+  whose access phase is cycle A therefore decides the micro-op traced in
+  cycle A + 1, and the one traced in cycle A still follows the old policy.
 
 Tests
 -----
@@ -258,11 +261,26 @@ last column refer to the rows of the Cuyuni-WS design review.
      - POLICY written while 16 warps issue, then the round-robin bound is
        measured and the policy written back.
      -
+   * - ``policy_switch_timing``
+     - Two warps issue ALU producers back to back, so their dependents can
+       issue in cycles T and T + 1 (result cycle plus 2). At T + 1 both
+       warps are ready and the one that issued at T is the last issuer, so
+       the two policies pick different warps. POLICY is written with its
+       access phase in T and then in T + 1, in both directions. The pick at
+       T + 1 must follow the new policy in the first case and the old one in
+       the second.
+     -
    * - ``launch_refusals``
      - Busy, allocation (past the file and over 32 steps), CTA count (0 and
        17) and CTA full refusals with LAUNCH_ERR cause and warp, the first
        cause kept until cleared, descriptor registers kept, a zero-size
        allocation accepted and then faulting.
+     -
+   * - ``launch_err_first_cause``
+     - Busy, allocation and CTA count refusals and an accepted launch in a
+       row keep the first cause and warp in LAUNCH_ERR. A write with bit 0
+       low does not clear it. After a clear, a CTA-full refusal is the new
+       first cause.
      -
    * - ``launch_burst``
      - 16 launches with only the CTA field and allocation rewritten between
@@ -347,6 +365,20 @@ last column refer to the rows of the Cuyuni-WS design review.
        opcodes (BSSY, BSYNC, 9, 255), SYNC on an empty stack and an orphan
        SYNC, each with FAULT_STATUS, FAULT_PC, FAULT_COUNT and their clear.
      -
+   * - ``fault_count_and_clear``
+     - Five faults of different causes on five warps, one after another.
+       FAULT_COUNT counts each while FAULT_STATUS and FAULT_PC keep the
+       first. A write with bit 0 low changes nothing, a write of 1 clears
+       all three, and the next two faults count from 1 with the first of
+       them kept.
+     -
+   * - ``warp_status_states``
+     - One WARP_STATUS read shows all four states at once: a warp active with
+       its micro-ops withheld by the front end, a warp waiting at BAR, a warp
+       draining after EXIT and one draining after a fault, each with a load
+       held in the LSU. The two draining warps go idle once their loads
+       return.
+     -
    * - ``cta_barrier_after_fault``
      - A warp faults with loads held in the LSU. The three other warps of its
        CTA wait at BAR and must be released only after its last load result.
@@ -360,6 +392,19 @@ last column refer to the rows of the Cuyuni-WS design review.
        unaligned, read-only and partial-strobe writes with no effect, field
        read-back, STALL_COUNT[1] at a barrier, counter clear timing and the
        sum rule.
+     -
+   * - ``stall_causes``
+     - Stall-cause attribution. In each phase one cause holds in every
+       cycle, the counters are cleared and all eight are read, so the
+       charged cause must count every cycle since the clear and every other
+       counter must read 0. Phases: no warp launched (0), one warp with its
+       micro-ops withheld (2), a head waiting on an SFU result held for a
+       long time (3), a warp alone at BAR (1), then BAR and withheld
+       micro-ops (2), then those two and the SFU dependency (3), then the
+       SFU port refusing while ten warps offer 30 SFU micro-ops, so the
+       collectors are full and ready heads remain (4). A busy phase with
+       ALU, FMA, SFU and LSU work checks the sum rule, ISSUE_COUNT against
+       the trace, cause 1 at 0 and cause 5 at most ISSUE_COUNT.
      -
    * - ``random`` and ``random_long``
      - Random structured programs on 16 warps in CTAs of one to four:
@@ -402,6 +447,18 @@ records the stack depth, and the logs report the counts.
 * SFU and LSU dispatch held by ready, SFU results out of order, LSU results
   out of order across warps.
 * Back-to-back issue from one warp, and 16 warps issuing under both policies.
+* Every stall cause from 0 to 4 as the only counting cause over a phase, and
+  causes 2, 3 and 4 each winning over the lower causes present with it.
+* A POLICY write in each direction whose access phase falls on a pick where
+  the two policies differ, and one cycle before such a pick.
+* WARP_STATUS showing idle, active, waiting and draining in one read.
+* Several faults counted in FAULT_COUNT before a clear.
+
+No situation at the ports makes cause 5 (pipeline) certain, because the
+specification does not give the cycle in which a filled micro-op becomes
+eligible. Cause 5 is checked only as bounded: it is 0 in every steady phase
+of ``stall_causes`` and at most ISSUE_COUNT in its busy phase, and the sum
+rule holds around it.
 
 Results
 -------
@@ -444,6 +501,12 @@ buffer does not take a fill in a cycle in which both entries are full. The
 specification allows this, and with two or more warps the rate is not
 limited by it.
 
-Not covered yet: the barrier build (not built), the exact cycle in which a
-POLICY write takes effect, the stall causes other than 0 and 1 one by one,
-FAULT_COUNT saturation and counter wrap, and line and branch coverage.
+The five tests ``stall_causes``, ``policy_switch_timing``,
+``warp_status_states``, ``fault_count_and_clear`` and
+``launch_err_first_cause`` were added later and passed with both simulators
+at seed 1. In the busy phase of ``stall_causes`` cause 5 counted 232 cycles
+against 680 issues, and cause 4 none.
+
+Not covered yet: the barrier build (not built), a deterministic cause 5
+(pipeline) phase, FAULT_COUNT saturation and counter wrap, two faults in one
+cycle, and line and branch coverage.

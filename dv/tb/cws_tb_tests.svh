@@ -1366,6 +1366,546 @@ task automatic test_perf_mixed();
   final_checks();
 endtask
 
+// Stall causes, policy timing, warp states, fault and launch status
+
+localparam int HOLD = 1_000_000;
+localparam int CNT_ISSUE = NUM_STALL_CAUSES;
+localparam int CNT_CYCLE = NUM_STALL_CAUSES + 1;
+localparam int NUM_CNT = NUM_STALL_CAUSES + 2;
+
+// Requests held by a long latency or a stall go ahead from the next cycle
+function automatic void release_port(cws_var_port p);
+  p.lat_min = 1;
+  p.lat_max = 1;
+  p.stall_until = 0;
+  p.hold_warp = -1;
+  for (int w = 0; w < NUM_WARPS; w++) begin
+    for (int i = 0; i < p.inflight[w].size(); i++) p.inflight[w][i].ready_at = cycle;
+  end
+endfunction
+
+// Front-end copy of a program that stops before pc end
+function automatic cws_program program_head(cws_program p, int unsigned first, int unsigned last);
+  cws_program h = new();
+  for (int unsigned pc = first; pc < last; pc++) h.put(p.get(pc));
+  return h;
+endfunction
+
+// Wait until nothing has issued for n cycles
+task automatic wait_quiet(int n = 40, int limit = 5000);
+  longint start = cycle;
+  while (cycle - last_trace_cycle < n) begin
+    @(negedge clk);
+    if (cycle - start > limit) begin
+      fail("watchdog: issue never stopped");
+      end_test();
+    end
+  end
+endtask
+
+task automatic wait_limit(longint start, int limit, string what);
+  @(negedge clk);
+  if (cycle - start > limit) begin
+    fail($sformatf("watchdog: %s", what));
+    report_hang();
+    end_test();
+  end
+endtask
+
+function automatic logic [APB_ADDR_W-1:0] counter_addr(int k);
+  if (k == CNT_ISSUE) return ADDR_ISSUE_COUNT;
+  if (k == CNT_CYCLE) return ADDR_CYCLE_COUNT;
+  return ADDR_STALL_BASE + 12'(4 * k);
+endfunction
+
+function automatic string counter_name(int k);
+  if (k == CNT_ISSUE) return "ISSUE_COUNT";
+  if (k == CNT_CYCLE) return "CYCLE_COUNT";
+  return $sformatf("STALL_COUNT[%0d]", k);
+endfunction
+
+// Every counter with the access cycle of its read
+task automatic read_counters(output logic [31:0] value[NUM_CNT], output longint at[NUM_CNT]);
+  logic [31:0] data;
+  bit err;
+  longint c;
+  for (int i = 0; i < NUM_CNT; i++) begin
+    int k;
+    k = (i == 0) ? CNT_CYCLE : i - 1;
+    apb_access(0, counter_addr(k), 0, 4'h0, data, err, c);
+    if (err !== 1'b0) fail($sformatf("counters: read of %s gave PSLVERR", counter_name(k)));
+    value[k] = data;
+    at[k] = c;
+  end
+endtask
+
+// Sum rule over reads taken in different cycles, while only counter moving advances
+function automatic void check_sum(string phase, logic [31:0] value[NUM_CNT], longint at[NUM_CNT],
+                                  int moving);
+  logic [31:0] sum = 0;
+  for (int k = 0; k <= CNT_ISSUE; k++) begin
+    sum += value[k];
+    if (k == moving) sum -= 32'(at[k] - at[CNT_CYCLE]);
+  end
+  if (sum !== value[CNT_CYCLE])
+    fail($sformatf(
+         "counters, %s: ISSUE + STALL sum to %0d at CYCLE_COUNT %0d (issue %0d stalls %0d %0d %0d %0d %0d %0d)",
+         phase,
+         sum,
+         value[CNT_CYCLE],
+         value[CNT_ISSUE],
+         value[0],
+         value[1],
+         value[2],
+         value[3],
+         value[4],
+         value[5]
+         ));
+endfunction
+
+// Clear, then read every counter while one known cause holds
+task automatic expect_stall_phase(string phase, int cause, int settle = 16);
+  logic [31:0] data, value[NUM_CNT];
+  longint at[NUM_CNT], cleared;
+  bit err;
+  apb_access(1, ADDR_COUNTER_CTRL, 1, 4'hF, data, err, cleared);
+  wait_cycles(settle);
+  read_counters(value, at);
+  for (int k = 0; k < NUM_CNT; k++) begin
+    logic [31:0] expected;
+    expected = 0;
+    if (k == cause || k == CNT_CYCLE) expected = 32'(at[k] - cleared - 1);
+    if (value[k] !== expected)
+      fail($sformatf(
+           "stall, %s: %s reads %0d, %0d cycles after the clear, expected %0d",
+           phase,
+           counter_name(
+               k
+           ),
+           value[k],
+           at[k] - cleared,
+           expected
+           ));
+  end
+  check_sum(phase, value, at, cause);
+  $display("INFO stall phase '%s': cause %0d counted %0d cycles", phase, cause, value[cause]);
+endtask
+
+// SFU result that a dependent ALU micro-op waits on
+function automatic cws_program sfu_chain(int w);
+  cws_builder b = new();
+  prologue(b, w, 8);
+  void'(b.sfu(SFU_MIX, 9, 2));
+  void'(b.alu(ALU_ADD, 10, 9, 3));
+  void'(b.alu(ALU_XOR, 11, 4, 5));
+  b.dump_and_exit(1, 0, 12);
+  return b.prog;
+endfunction
+
+// SFU micro-ops with no register read, so they wait only for the port
+function automatic cws_program sfu_only(int count);
+  cws_builder b = new();
+  for (int i = 0; i < count; i++) void'(b.sfu(SFU_MIX, 8 + i, ZERO_REG, i));
+  void'(b.exit_op());
+  return b.prog;
+endfunction
+
+task automatic wait_sfu_taken(int count);
+  longint start = cycle;
+  while (sfu_port.accepted < count) wait_limit(start, 2000, "SFU dispatch never taken");
+  wait_quiet();
+endtask
+
+task automatic wait_waiting(int w);
+  longint start = cycle;
+  while (model.warps[w].state != MW_WAITING) wait_limit(start, 2000, "warp never reached BAR");
+  wait_quiet();
+endtask
+
+// Stall-cause attribution, one cause at a time and then stacked
+task automatic test_stall_causes();
+  logic [31:0] value[NUM_CNT];
+  longint at[NUM_CNT];
+  int issued;
+  sfu_port.lat_min = HOLD;
+  sfu_port.lat_max = HOLD;
+  start_clean();
+  expect_stall_phase("no warp launched", STALL_IDLE);
+
+  // Single causes
+  fe.gap[1] = HOLD;
+  launch(1, perf_kernel(1, 0, 20));
+  wait_cycles(20);
+  apb_expect(ADDR_WARP_STATUS, 32'(WARP_ACTIVE) << 2);
+  expect_stall_phase("front end withholds micro-ops", STALL_EMPTY);
+  fe.gap[1] = 0;
+  wait_finished();
+  wait_idle();
+  launch(2, sfu_chain(2));
+  wait_sfu_taken(1);
+  expect_stall_phase("head waits on an SFU result", STALL_SCOREBOARD);
+  release_port(sfu_port);
+  wait_finished();
+  wait_idle();
+  expect_stall_phase("every warp idle again", STALL_IDLE);
+
+  // Stacked causes, the highest counts
+  sfu_port.lat_min = HOLD;
+  sfu_port.lat_max = HOLD;
+  launch(0, bar_then_work(0, 10), '1, 0, 2);
+  wait_waiting(0);
+  apb_expect(ADDR_WARP_STATUS, WARP_WAITING);
+  expect_stall_phase("only warp waits at BAR", STALL_WAIT);
+  fe.gap[1] = HOLD;
+  launch(1, perf_kernel(1, 0, 20));
+  wait_cycles(20);
+  apb_expect(ADDR_WARP_STATUS, (32'(WARP_ACTIVE) << 2) | WARP_WAITING);
+  expect_stall_phase("BAR and withheld micro-ops", STALL_EMPTY);
+  launch(2, sfu_chain(2));
+  wait_sfu_taken(2);
+  expect_stall_phase("BAR, withheld micro-ops and SFU dependency", STALL_SCOREBOARD);
+
+  // Collectors filled by SFU micro-ops that the port refuses
+  sfu_port.stall_until = cycle + HOLD;
+  issued = trace_count;
+  for (int w = 3; w < 13; w++) launch(w, sfu_only(3));
+  wait_quiet();
+  issued = trace_count - issued;
+  $display("INFO %0d of 30 SFU micro-ops issued with the SFU port refusing", issued);
+  if (issued < NUM_COLLECTORS || issued >= 30)
+    fail($sformatf(
+         "stall: %0d SFU micro-ops issued while the port refused, so the collectors are not the limit",
+         issued
+         ));
+  expect_stall_phase("collectors held by refused SFU micro-ops", STALL_COLLECTOR);
+
+  release_port(sfu_port);
+  fe.gap[1] = 0;
+  launch(13, bar_then_work(13, 10), '1, 0, 2);
+  wait_finished();
+  wait_idle();
+
+  // Busy phase: causes 4 and 5 are only bounded here
+  sfu_port.lat_max   = 20;
+  lsu_port.lat_max   = 30;
+  lsu_port.ready_pct = 60;
+  start_clean();
+  for (int w = 0; w < 4; w++) begin
+    cws_builder b = new();
+    prologue(b, w, 8);
+    for (int i = 0; i < 30; i++) begin
+      void'(b.alu(ALU_ADD, 8, 2 + i % 6, 3));
+      void'(b.fma(9, 8, 4, 5));
+      void'(b.sfu(SFU_MIX, 10, 9));
+      void'(b.load(11, 1, 32 * (i % 4)));
+      void'(b.store(1, 10, 32 * (i % 4)));
+    end
+    b.dump_and_exit(1, 0, 12);
+    launch(w, b.prog);
+  end
+  wait_finished();
+  wait_idle();
+  read_counters(value, at);
+  check_sum("busy phase", value, at, STALL_IDLE);
+  $display("INFO busy phase: cycles %0d issue %0d stalls %0d %0d %0d %0d %0d %0d", value[CNT_CYCLE],
+           value[CNT_ISSUE], value[0], value[1], value[2], value[3], value[4], value[5]);
+  if (value[CNT_ISSUE] != 32'(trace_count))
+    fail($sformatf("stall: ISSUE_COUNT %0d, %0d micro-ops traced", value[CNT_ISSUE], trace_count));
+  if (value[STALL_WAIT] != 0) fail("stall: cause 1 counted with no warp at a barrier");
+  // Every lag cycle holds back a micro-op that issues later
+  if (value[STALL_PIPELINE] > value[CNT_ISSUE])
+    fail($sformatf(
+         "stall: cause 5 counted %0d cycles for %0d issues", value[STALL_PIPELINE], value[CNT_ISSUE]
+         ));
+  final_checks();
+endtask
+
+// POLICY write placed around a pick where both policies differ
+// Warps 0 and 1 each issue an ALU producer, back to back, then a micro-op
+// that depends on it and independent work. The first dependent (warp X) can
+// issue at its result cycle plus 2 (cycle T) and the other (warp Y) at T + 1.
+// At T + 1 both are ready and X issued last, so greedy-then-oldest keeps X
+// and round-robin picks Y.
+task automatic policy_round(int old_policy, int new_policy, int offset);
+  cws_program full[2];
+  int unsigned producer_pc;
+  int disp_warp[$];
+  longint disp_cycle[$];
+  int trace_warp[$];
+  int unsigned trace_pc[$];
+  longint trace_cycle[$];
+  longint start, target, access, t;
+  logic [31:0] data;
+  bit err, stop;
+  int expected_warp, seen_at_t, seen_after;
+  int unsigned seen_pc_t, seen_pc_after;
+  apb_write(ADDR_POLICY, old_policy);
+  for (int w = 0; w < 2; w++) begin
+    cws_builder b = new();
+    prologue(b, w, 8);
+    producer_pc = b.pc;
+    void'(b.alu(ALU_ADDI, 8, 2, -1, -1, 32'h11 + w));
+    void'(b.alu(ALU_ADD, 9, 8, 3));
+    for (int i = 0; i < 8; i++) void'(b.alu(ALU_ADD, 10 + i % 6, 4 + i % 4, 5));
+    b.dump_and_exit(1, 0, 16);
+    full[w]   = b.prog;
+    fe.gap[w] = HOLD;
+    launch(w, full[w], '1, w, 1, w * 4, 2);
+    fe.set_program(w, program_head(full[w], 0, producer_pc));
+    fe.gap[w] = 0;
+  end
+  wait_quiet();
+
+  // Trace recorder
+  stop = 0;
+  fork
+    while (!stop) begin
+      @(negedge clk);
+      #1;
+      if (trace_valid === 1'b1) begin
+        trace_warp.push_back(int'(trace.warp));
+        trace_pc.push_back(trace.pc);
+        trace_cycle.push_back(cycle);
+      end
+    end
+  join_none
+
+  // Both producers go out, then the write is placed on T or T + 1
+  fe.set_program(0, full[0]);
+  fe.set_program(1, full[1]);
+  start = cycle;
+  while (disp_warp.size() < 2) begin
+    @(negedge clk);
+    #1;
+    if (alu_valid === 1'b1 && alu_disp.pc == producer_pc) begin
+      disp_warp.push_back(int'(alu_disp.warp));
+      disp_cycle.push_back(cycle);
+    end
+    if (cycle - start > 500) begin
+      fail("policy: producers never dispatched");
+      end_test();
+    end
+  end
+  if (disp_cycle[1] != disp_cycle[0] + 1)
+    fail($sformatf(
+         "policy: producers dispatched in cycles %0d and %0d, the test needs them back to back",
+         disp_cycle[0],
+         disp_cycle[1]
+         ));
+  t = disp_cycle[0] + ALU_LATENCY + 2;
+  target = t + offset;
+  wait_cycles(int'(target - cycle - 2));
+  apb_access(1, ADDR_POLICY, new_policy, 4'hF, data, err, access);
+  if (err !== 1'b0 || access != target)
+    fail($sformatf("policy: POLICY write in cycle %0d error %0b, meant for %0d", access, err, target
+         ));
+  wait_cycles(4);
+  stop = 1;
+
+  // Picks at T and T + 1
+  seen_at_t = -1;
+  seen_after = -1;
+  foreach (trace_cycle[i]) begin
+    if (trace_cycle[i] == t) begin
+      seen_at_t = trace_warp[i];
+      seen_pc_t = trace_pc[i];
+    end
+    if (trace_cycle[i] == t + 1) begin
+      seen_after = trace_warp[i];
+      seen_pc_after = trace_pc[i];
+    end
+    if (trace_cycle[i] > disp_cycle[0] - 2 && trace_cycle[i] < t)
+      fail($sformatf(
+           "policy: warp %0d issued pc %0d in cycle %0d, between the producers and T",
+           trace_warp[i],
+           trace_pc[i],
+           trace_cycle[i]
+           ));
+  end
+  if (seen_at_t != disp_warp[0] || seen_pc_t != producer_pc + 1)
+    fail($sformatf(
+         "policy: cycle %0d issued warp %0d pc %0d, expected the dependent of warp %0d (pc %0d)",
+         t,
+         seen_at_t,
+         seen_pc_t,
+         disp_warp[0],
+         producer_pc + 1
+         ));
+  // The pick in the access cycle keeps the old policy
+  expected_warp = ((offset == 0 ? new_policy : old_policy) == POLICY_GTO) ? disp_warp[0] : disp_warp[1];
+  $display(
+      "INFO policy %0d to %0d written in cycle %0d: cycle %0d issued warp %0d, cycle %0d warp %0d",
+      old_policy, new_policy, access, t, seen_at_t, t + 1, seen_after);
+  if (seen_after != expected_warp
+      || seen_pc_after != (expected_warp == disp_warp[0] ? producer_pc + 2 : producer_pc + 1))
+    fail($sformatf(
+         "policy: %0d to %0d written in cycle %0d, cycle %0d issued warp %0d pc %0d, expected warp %0d",
+         old_policy,
+         new_policy,
+         access,
+         t + 1,
+         seen_after,
+         seen_pc_after,
+         expected_warp
+         ));
+  apb_expect(ADDR_POLICY, new_policy, 32'h1);
+  wait_finished();
+  wait_idle();
+endtask
+
+task automatic test_policy_timing();
+  start_clean();
+  for (int old_policy = 0; old_policy < 2; old_policy++) begin
+    for (int offset = 0; offset < 2; offset++) policy_round(old_policy, 1 - old_policy, offset);
+  end
+  final_checks();
+endtask
+
+// WARP_STATUS with warps active, waiting, draining after EXIT and after a fault
+task automatic test_warp_status();
+  cws_builder b;
+  uop_t bad;
+  int unsigned fault_pc;
+  longint start;
+  lsu_port.lat_min = HOLD;
+  lsu_port.lat_max = HOLD;
+  start_clean();
+  fe.gap[0] = HOLD;
+  launch(0, perf_kernel(0, 0, 20));
+  launch(1, bar_then_work(1, 10), '1, 1, 2);
+  b = new();
+  prologue(b, 2, 8);
+  void'(b.load(8, 1, 0));
+  void'(b.exit_op());
+  launch(2, b.prog);
+  b = new();
+  prologue(b, 3, 8);
+  void'(b.load(8, 1, 0));
+  bad = make_op(UNIT_ALU, ALU_ADD, 9, 2, 3);
+  bad.unit = 3'd7;
+  fault_pc = b.emit(bad);
+  void'(b.exit_op());
+  launch(3, b.prog);
+  start = cycle;
+  while (lsu_port.accepted < 2 || model.warps[1].state != MW_WAITING
+         || model.warps[2].state != MW_DONE || model.warps[3].state != MW_DONE
+         || model.warps[2].expected.size() > 0 || model.warps[3].expected.size() > 0)
+    wait_limit(start, 3000, "warps never reached their states");
+  wait_quiet();
+  apb_expect(ADDR_WARP_STATUS,
+             (32'(WARP_DRAINING) << 6) | (32'(WARP_DRAINING) << 4)
+             | (32'(WARP_WAITING) << 2) | WARP_ACTIVE);
+  apb_expect(ADDR_FAULT_STATUS, (FAULT_BAD_UNIT << 8) | (3 << 4) | 1, 32'h0000_0FF1);
+  apb_expect(ADDR_FAULT_PC, fault_pc);
+  // The loads return, the two draining warps go idle
+  release_port(lsu_port);
+  wait_idle(4'b1100);
+  apb_expect(ADDR_WARP_STATUS, (32'(WARP_WAITING) << 2) | WARP_ACTIVE);
+  fe.gap[0] = 0;
+  launch(4, bar_then_work(4, 10), '1, 1, 2);
+  final_checks();
+endtask
+
+// FAULT_COUNT over several faults, first fault kept, clear of all three registers
+function automatic cws_program faulting(int w, int kind, output int unsigned pc, output int cause);
+  cws_builder b = new();
+  uop_t u;
+  prologue(b, w, 8);
+  case (kind)
+    0: begin
+      u = make_op(UNIT_ALU, ALU_ADD, 9, 2, 3);
+      u.unit = 3'd6;
+      pc = b.emit(u);
+      cause = FAULT_BAD_UNIT;
+    end
+    1: begin
+      pc = b.emit(make_op(UNIT_CTRL, 9, -1));
+      cause = FAULT_BAD_CTRL;
+    end
+    2: begin
+      pc = b.alu(ALU_ADD, 9, 2, 40);
+      cause = FAULT_REG_RANGE;
+    end
+    3: begin
+      pc = b.sync();
+      cause = FAULT_STACK_UNDER;
+    end
+    default: begin
+      lane_bit(b, 8, 0, 9);
+      void'(b.bra(8, b.pc + 2));
+      void'(b.exit_op());
+      pc = b.sync();
+      cause = FAULT_ORPHAN_SYNC;
+    end
+  endcase
+  void'(b.exit_op());
+  return b.prog;
+endfunction
+
+task automatic test_fault_count();
+  int unsigned pc, first_pc;
+  int cause, first_cause;
+  start_clean();
+  for (int k = 0; k < 5; k++) begin
+    launch(4 + k, faulting(4 + k, k, pc, cause));
+    if (k == 0) begin
+      first_pc = pc;
+      first_cause = cause;
+    end
+    wait_finished();
+    wait_idle();
+    apb_expect(ADDR_FAULT_STATUS, (first_cause << 8) | (4 << 4) | 1, 32'h0000_0FF1);
+    apb_expect(ADDR_FAULT_PC, first_pc);
+    apb_expect(ADDR_FAULT_COUNT, k + 1);
+  end
+  // Writing 0 leaves the status, writing 1 clears all three
+  apb_write(ADDR_FAULT_STATUS, 32'hFFFF_FFFE);
+  apb_expect(ADDR_FAULT_STATUS, (first_cause << 8) | (4 << 4) | 1, 32'h0000_0FF1);
+  apb_expect(ADDR_FAULT_COUNT, 5);
+  apb_write(ADDR_FAULT_STATUS, 1);
+  apb_expect(ADDR_FAULT_STATUS, 0);
+  apb_expect(ADDR_FAULT_PC, 0);
+  apb_expect(ADDR_FAULT_COUNT, 0);
+  // Counting starts again with the next fault as the first
+  for (int k = 0; k < 2; k++) begin
+    launch(10 + k, faulting(10 + k, 2 - 2 * k, pc, cause));
+    if (k == 0) begin
+      first_pc = pc;
+      first_cause = cause;
+    end
+    wait_finished();
+    wait_idle();
+  end
+  apb_expect(ADDR_FAULT_STATUS, (first_cause << 8) | (10 << 4) | 1, 32'h0000_0FF1);
+  apb_expect(ADDR_FAULT_PC, first_pc);
+  apb_expect(ADDR_FAULT_COUNT, 2);
+  apb_write(ADDR_FAULT_STATUS, 1);
+  apb_expect(ADDR_FAULT_COUNT, 0);
+  final_checks();
+endtask
+
+// LAUNCH_ERR keeps the first refusal over later refusals and accepted launches
+task automatic test_launch_err_first();
+  cws_program p0 = perf_kernel(0, 0, 20);
+  start_clean();
+  fe.gap[0] = HOLD;
+  launch(0, p0, '1, 0, 1);
+  launch(0, p0, '1, 0, 1);
+  launch(3, perf_kernel(3, 0, 20), '1, 3, 1, 60, 8);
+  launch(4, perf_kernel(4, 0, 20), '1, 4, 1);
+  launch(5, perf_kernel(5, 0, 20), '1, 5, 0);
+  apb_write(ADDR_LAUNCH_ERR, 32'hFFFF_FFFE);
+  apb_expect(ADDR_LAUNCH_ERR, (32'(LERR_BUSY) << 4) | 1, 32'h0000_0FF1);
+  clear_launch_err();
+  launch(6, perf_kernel(6, 0, 20), '1, 0, 1);
+  launch(0, p0, '1, 0, 1);
+  launch(7, perf_kernel(7, 0, 20), '1, 7, 1, 0, 33);
+  apb_expect(ADDR_LAUNCH_ERR, (6 << 8) | (32'(LERR_CTA_FULL) << 4) | 1, 32'h0000_0FF1);
+  clear_launch_err();
+  fe.gap[0] = 0;
+  final_checks();
+endtask
+
 // One process per test keeps each simulator function small
 string test_names[] = '{
     "smoke",
@@ -1405,7 +1945,12 @@ string test_names[] = '{
     "random_long",
     "launch_burst",
     "waw_variable_latency",
-    "perf_mixed_alu_fma"
+    "perf_mixed_alu_fma",
+    "stall_causes",
+    "policy_switch_timing",
+    "warp_status_states",
+    "fault_count_and_clear",
+    "launch_err_first_cause"
 };
 
 initial begin
@@ -1708,6 +2253,46 @@ initial begin
   wait (tests_started);
   if (test_name == "perf_mixed_alu_fma") begin
     test_perf_mixed();
+    end_test();
+  end
+end
+
+initial begin
+  wait (tests_started);
+  if (test_name == "stall_causes") begin
+    test_stall_causes();
+    end_test();
+  end
+end
+
+initial begin
+  wait (tests_started);
+  if (test_name == "policy_switch_timing") begin
+    test_policy_timing();
+    end_test();
+  end
+end
+
+initial begin
+  wait (tests_started);
+  if (test_name == "warp_status_states") begin
+    test_warp_status();
+    end_test();
+  end
+end
+
+initial begin
+  wait (tests_started);
+  if (test_name == "fault_count_and_clear") begin
+    test_fault_count();
+    end_test();
+  end
+end
+
+initial begin
+  wait (tests_started);
+  if (test_name == "launch_err_first_cause") begin
+    test_launch_err_first();
     end_test();
   end
 end
