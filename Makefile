@@ -59,13 +59,14 @@ done
 include tools/synth.mk
 include formal/formal.mk
 include mutants/mutants.mk
+include coverage/coverage.mk
 
 .PHONY: ci lint elab test check-tools
 
 # Every target runs, so one CI run reports every failure.
 ci:
 	@status=0; \
-	for target in lint elab test formal mutants; do \
+	for target in lint elab test formal mutants coverage; do \
 	  $(MAKE) --no-print-directory $$target || status=1; \
 	done; \
 	if [ $$status -ne 0 ]; then echo "ci: FAILED"; exit 1; fi; \
