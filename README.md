@@ -41,20 +41,22 @@ the execution units and memory sit outside the block.
 
 | Feature | Status |
 |---|---|
-| Two-entry micro-op buffer per warp, fill with per-warp ready | Not yet tested |
-| Warp launch, exit and faults, CTA barrier | Not yet tested |
-| Greedy-then-oldest and loose round-robin scheduling, chosen at run time | Not yet tested |
-| Scoreboard of eight entries per warp for RAW, WAW and pending reads | Not yet tested |
-| Four register-file banks of 128 rows of 1,024 bits with four-entry write buffers | Not yet tested |
-| Eight operand collectors with a bank arbiter, oldest-ready dispatch and operand reuse | Not yet tested |
-| Writeback with booked slots for ALU and FMA and a queue for SFU and LSU | Not yet tested |
-| Stack build: 8-deep reconvergence stack per warp, precise faults | Not yet tested |
+| Two-entry micro-op buffer per warp, fill with per-warp ready | Working |
+| Warp launch with refusal checks, exit and precise faults, CTA barrier | Working |
+| Greedy-then-oldest and loose round-robin scheduling, chosen at run time | Working |
+| Scoreboard of eight entries per warp for RAW, WAW and pending reads | Working |
+| Four register-file banks of 128 rows of 1,024 bits with four-entry write buffers | Working |
+| Eight operand collectors with a bank arbiter, oldest-ready dispatch and operand reuse | Working |
+| Writeback with booked slots for ALU and FMA and a queue for SFU and LSU | Working |
+| Stack build: 8-deep reconvergence stack per warp, precise faults | Working |
 | Barrier build: 16 convergence barriers per warp, one thread group at a time | Not built yet |
-| APB4 registers for policy, launch, fault status and stall counters | Not yet tested |
+| APB4 registers for policy, launch, fault status and stall counters | Working |
 
-The ports and registers are specified in the Cuyuni-WS interface
-specification, and the units in the Cuyuni-WS microarchitecture. Both sit in
-`doc/` with the design review and the verification plan.
+"Working" means that the feature is exercised by the unit and top-level
+tests of `make test`, which all pass. The ports and registers are specified in
+the Cuyuni-WS interface specification, and the units in the Cuyuni-WS
+microarchitecture. Both sit in `doc/` with the design review and the
+verification plan.
 
 ## Build and test
 
@@ -62,27 +64,30 @@ specification, and the units in the Cuyuni-WS microarchitecture. Both sit in
 make ci
 ```
 
-`make ci` is the command that CI runs (through `.ci/run`). It runs three
-targets:
+`make ci` is the command that CI runs (through `.ci/run`). It runs these
+targets and reports every failure before it stops:
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the stack build at the full, layout and proof sizes. Every waiver is in the `Makefile` with its reason. |
 | `make elab` | Synthesis reads the whole design and refuses latches, combinational loops and undriven or multiply driven nets. |
-| `make test` | Builds and runs every unit testbench and every top-level test listed in `dv/tests/tests.txt` under Verilator, runs a short subset again under the simulator, and prints `N passed, N failed`. |
+| `make test` | Builds and runs the unit testbenches and every top-level test listed in `dv/tests/tests.txt` under Verilator, runs a short subset again under the simulator, and prints `N passed, N failed`. |
+| `make formal` | SymbiYosys proofs at the proof size, each by induction or to a stated depth. |
+| `make mutants` | Runs the 30 planted one-line RTL faults of `mutants/mutants.tsv` (deliberate test bugs, applied to copies only) against their tests. |
+| `make coverage` | Line and branch coverage of the RTL under Verilator over all tests, with the exclusions of `coverage/exclusions.txt`, and the test plan's cover points. |
 
 Tests listed in `dv/tests/known_issues.txt` still run. Their failures are
 reported as known issues and do not fail `make test`. Any other failure, a
 missing file, a build error, or finding no test fails it. Build output goes to
 `build/`.
 
-The tools, their versions and the step each one runs are listed in
-[tools/README.rst](tools/README.rst).
+`make synth` synthesizes and times the full size. It and the layout targets
+run outside CI. The tools, their versions and the step each one runs are
+listed in [tools/README.rst](tools/README.rst).
 
-The layout (`make pnr`) runs at 8 warps and 16 lanes from the same
-configuration as the full size, selected by the define `CWS_SIZE_LAYOUT`. The
-formal proofs run at 4 warps, 4 lanes, 2 banks and 2 collectors
-(`CWS_SIZE_PROOF`). Synthesis times the full size (`make synth`).
+The layout runs at 8 warps and 16 lanes from the same configuration as the
+full size, selected by the define `CWS_SIZE_LAYOUT`. The formal proofs run at
+4 warps, 4 lanes, 2 banks and 2 collectors (`CWS_SIZE_PROOF`).
 
 ## Directory layout
 
@@ -92,7 +97,10 @@ formal proofs run at 4 warps, 4 lanes, 2 banks and 2 collectors
 | `dv/tb/` | Top-level testbench |
 | `dv/model/` | Transaction-level SIMT reference model |
 | `dv/unit/` | Unit testbenches, one folder each with its `files.f` |
-| `dv/tests/` | Test list, known issues, and test inputs (`cases/` for our own, `fixtures/` for inputs taken from elsewhere) |
+| `dv/tests/` | Test list, and `known_issues.txt` for failing tests that do not fail CI (none at present). The tests build their programs in the testbench, so no input files are kept |
+| `formal/` | Formal proofs at the proof size and their checkers for simulation |
+| `mutants/` | Mutant table, draw script, runner and waivers |
+| `coverage/` | Coverage target, its exclusions and its report script |
 | `doc/` | Interface specification, architecture, design review and verification plan |
 | `syn/` | Constraints and layout configuration |
 | `sw/` | Register header |
@@ -102,22 +110,32 @@ formal proofs run at 4 warps, 4 lanes, 2 banks and 2 collectors
 
 | Result | Target | Measured | Measured by |
 |---|---|---|---|
-| Sustained issue rate, independent two-source ALU work, 16 warps, 20,000 cycles | at least 0.92 per cycle | not yet measured | `make test` |
-| Sustained issue rate, all-FMA work, 16 warps, 20,000 cycles | at least 0.80 per cycle | not yet measured | `make test` |
-| Issue to dispatch with no conflict | 3 cycles | not yet measured | `make test` |
-| Per-warp issue counts and active masks on divergent kernels against the model | exact match | not yet measured | `make test` |
-| Line and branch coverage | 90% | not yet measured | `make coverage` |
-| Formal proofs at the proof size | all pass | not yet measured | `make formal` |
-| Mutants, of 30 | each caught or proved equivalent, at most two waived | not yet measured | `make mutants` |
-| Full-size synthesis, worst setup slack at 400 MHz | 0 or more | not yet measured | `make synth` |
+| Sustained issue rate, independent two-source ALU work, 16 warps, 20,000 cycles | at least 0.92 per cycle | 1.000 | `make test` (`perf_alu`) |
+| Sustained issue rate, all-FMA work, 16 warps, 20,000 cycles | at least 0.80 per cycle | 0.995 | `make test` (`perf_fma`) |
+| Issue to dispatch with no conflict | 3 cycles | 3 cycles for every one of 1,816 dispatches | `make test` (`perf_latency`) |
+| Per-warp issue counts and active masks on divergent kernels against the model | exact match | exact in every test | `make test` |
+| Issue rate, mixed ALU and FMA work | none | 0.898 | `make test` (`perf_mixed_alu_fma`) |
+| Line and branch coverage of the RTL | 90% each | 99.6% of lines, 99.4% of branches | `make coverage` |
+| Formal proofs at the proof size | all pass | 8 of 8 (6 by induction, 2 bounded at depth 11) | `make formal` |
+| Mutants, of 30 | each caught or proved equivalent, at most two waived | 29 caught, 1 waived as equivalent | `make mutants` |
+| Full-size synthesis, worst setup slack at 400 MHz, slow corner | 0 or more | +127 ps, 422,350 cells | `make synth` |
 | Layout at 8 warps and 16 lanes, routed, DRC, setup and hold slack at both corners | clean | not yet measured | `make pnr` |
 
 ## Known issues
 
 - The barrier build is not available yet. Elaborating it stops with a
   message, and `make lint` and `make elab` say that it was not checked.
-- Synthesis timing, layout, coverage, formal proofs and mutants have not been
-  run. Their targets (`make synth`, `make pnr`, `make coverage`,
-  `make formal`, `make mutants`) are not written yet.
+- The layout (`make pnr`), the equivalence check of the netlists and the
+  gate-level simulation have not passed yet. Synthesis at the layout size
+  gives about 227,000 cells, twice the architecture's estimate.
+- The synthesis timing uses estimated wires and an ideal clock. Hold is
+  timed only in the layout.
 - Mixed ALU and FMA code can lose writeback slots when a 6-cycle booking
   blocks a later 4-cycle one. Neither throughput target mixes the two.
+- One warp alone issues about 0.44 micro-ops per cycle, because its
+  two-entry buffer does not take a fill while both entries are full.
+- FAULT_COUNT saturation and the wrap of the 32-bit counters are not tested.
+- The stall cause 5 (pipeline) is bounded but not pinned by a test.
+- The event-channel test cannot force 14 barrier releases, a fault and a
+  branch resolution into one cycle from the ports. It gets them pending
+  together, and the warp table's assertions check that no event is lost.
