@@ -29,6 +29,9 @@ SYNTH_THREADS ?= $(shell nproc)
 SYNTH_EFFORT ?= 2
 SYNTH_PATH_COUNT ?= 20
 
+# Folder for the inner stages that guide the equivalence check; empty writes none
+SYNTH_STAGES ?=
+
 .PHONY: synth
 
 synth:
@@ -44,7 +47,7 @@ synth:
 	SYNTH_DEFINES='$(SYNTH_DEFINES_$(SYNTH_SIZE))' SYNTH_LIBS='$(SYNTH_LIBS)' \
 	SYNTH_DONT_USE='$(SYNTH_DONT_USE)' SYNTH_SDC='$(SYNTH_SDC)' SYNTH_RESET='$(SYNTH_RESET)' \
 	SYNTH_THREADS='$(SYNTH_THREADS)' SYNTH_EFFORT='$(SYNTH_EFFORT)' \
-	SYNTH_PATH_COUNT='$(SYNTH_PATH_COUNT)' SYNTH_OUT='$(SYNTH_DIR)' \
+	SYNTH_PATH_COUNT='$(SYNTH_PATH_COUNT)' SYNTH_OUT='$(SYNTH_DIR)' SYNTH_STAGES='$(SYNTH_STAGES)' \
 	  $(SYNTHESIS) --run-record $(SYNTH_DIR)/run.json $(SYNTH_SCRIPT) >$(SYNTH_DIR)/synth.log 2>&1 \
 	  || { tail -n 20 $(SYNTH_DIR)/synth.log >&2; echo "synth: FAILED, see $(SYNTH_DIR)/synth.log" >&2; exit 1; }; \
 	bash $(SYNTH_REPORT) $(SYNTH_DIR) $(SYNTH_DIR)/synth.log $$(( $$(date +%s) - start ))

@@ -50,7 +50,12 @@ set_reset_inputs $reset
 set_design_rules -no_loops -same_polarity
 read_sdc $sdc_file
 
-synthesize -effort $effort
+# Inner stages for the equivalence check, when a folder is given
+set stage_options {}
+if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
+  lappend stage_options -stages $::env(SYNTH_STAGES)
+}
+synthesize -effort $effort {*}$stage_options
 write_netlist $out/$top.v
 
 # Figures

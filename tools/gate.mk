@@ -1,0 +1,108 @@
+# Checks of the synthesized netlist: equivalence with the RTL (make eqcheck)
+# and simulation of the netlist (make gatesim)
+
+GATE_DIR = $(or $(BUILD),build)/gate
+GATE_TOP := cws_top
+GATE_CLOCKS := i_clk
+
+# Sizes that are proved; each is synthesized again with its stages
+EQCHECK_SIZES ?= layout full
+EQCHECK_BUDGET_S ?= 3600
+EQCHECK_SCRIPT := tools/eqcheck_run.sh
+
+# Size that is simulated, its test and seed
+GATESIM_SIZE ?= layout
+GATESIM_TEST ?= smoke
+GATESIM_SEED ?= 1
+GATESIM_TIMEOUT_S ?= 3600
+
+# ASAP7 cell models, the kit's own, and the RAM macro models
+ASAP7_CELL_MODEL_DIR ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_CELL_MODELS := \
+  asap7sc7p5t_AO_RVT_TT_201020.v \
+  asap7sc7p5t_INVBUF_RVT_TT_201020.v \
+  asap7sc7p5t_OA_RVT_TT_201020.v \
+  asap7sc7p5t_SEQ_RVT_TT_220101.v \
+  asap7sc7p5t_SIMPLE_RVT_TT_201020.v
+GATE_MACRO_MODELS := rtl/cws_macros.f
+GATE_SHELL := dv/gate/cws_top_gate.sv
+GATE_RESET_TB := dv/gate/tb_gate_reset.sv
+
+# Four states from unknown: no random start values, timing off
+GATESIM_FLAGS := -nospecify
+
+# Netlist of one size with its stages, built again when a source changes
+GATE_SOURCES = $(shell cat $(SYNTH_FILE_LIST) 2>/dev/null) $(SYNTH_FILE_LIST) $(SYNTH_SCRIPT) $(SYNTH_SDC)
+
+$(GATE_DIR)/%/synth/$(GATE_TOP).v: $(GATE_SOURCES)
+	@$(MAKE) --no-print-directory synth SYNTH_SIZE=$* SYNTH_DIR=$(GATE_DIR)/$*/synth \
+	  SYNTH_STAGES=$(GATE_DIR)/$*/synth/stages
+
+.PHONY: eqcheck gatesim
+
+eqcheck: $(foreach size,$(EQCHECK_SIZES),$(GATE_DIR)/$(size)/synth/$(GATE_TOP).v)
+	$(call need,$(SYNTHESIS) $(EQUIVALENCE))
+	@status=0; \
+	for size in $(EQCHECK_SIZES); do \
+	  echo "eqcheck: $$size size"; \
+	  case $$size in \
+	    full) defines='$(SYNTH_DEFINES_full)' ;; \
+	    layout) defines='$(SYNTH_DEFINES_layout)' ;; \
+	    *) echo "eqcheck: unknown size $$size" >&2; status=1; continue ;; \
+	  esac; \
+	  SYNTHESIS='$(SYNTHESIS)' EQUIVALENCE='$(EQUIVALENCE)' EQ_TOP='$(GATE_TOP)' \
+	  EQ_FILE_LIST='$(SYNTH_FILE_LIST)' EQ_DEFINES="$$defines" EQ_LIBS='$(SYNTH_LIBS)' \
+	  EQ_MACRO_LIBS='$(addprefix $(ASAP7_LIB_DIR)/,$(SYNTH_MACRO_LIBS))' \
+	  EQ_CLOCKS='$(GATE_CLOCKS)' EQ_BUDGET_S='$(EQCHECK_BUDGET_S)' \
+	    bash $(EQCHECK_SCRIPT) $(GATE_DIR)/$$size || status=1; \
+	done; \
+	if [ $$status -ne 0 ]; then echo "eqcheck: FAILED"; exit 1; fi; \
+	echo "eqcheck: passed"
+
+# The netlist's top is renamed so that the shell, which takes the testbench's
+# parameter, can stand in for it.
+GATESIM_DIR = $(GATE_DIR)/gatesim
+GATESIM_NETLIST = $(GATE_DIR)/$(GATESIM_SIZE)/synth/$(GATE_TOP).v
+GATESIM_DEFINES = $(addprefix +define+,$(SYNTH_DEFINES_$(GATESIM_SIZE)))
+
+gatesim: $(GATESIM_NETLIST)
+	$(call need,$(SIMULATOR))
+	@[ -n "$(SYNTH_DEFINES_$(GATESIM_SIZE))" ] || { echo "gatesim: unknown size $(GATESIM_SIZE)" >&2; exit 1; }
+	@for model in $(addprefix $(ASAP7_CELL_MODEL_DIR)/,$(GATE_CELL_MODELS)); do \
+	  [ -f $$model ] || { echo "gatesim: cell model $$model not found (is FLOW_HOME set?)" >&2; exit 1; }; \
+	done
+	@rm -rf $(GATESIM_DIR) && mkdir -p $(GATESIM_DIR)
+	@sed 's/^module $(GATE_TOP)(/module $(GATE_TOP)_netlist(/' $(GATESIM_NETLIST) >$(GATESIM_DIR)/netlist.v
+	@grep -q '^module $(GATE_TOP)_netlist(' $(GATESIM_DIR)/netlist.v \
+	  || { echo "gatesim: no module $(GATE_TOP) in $(GATESIM_NETLIST)" >&2; exit 1; }
+	@{ printf '%s\n' $(addprefix $(ASAP7_CELL_MODEL_DIR)/,$(GATE_CELL_MODELS)); \
+	  echo '-f $(GATE_MACRO_MODELS)'; \
+	  echo 'rtl/cws_pkg.sv'; \
+	  echo '$(GATE_SHELL)'; \
+	  echo '$(GATESIM_DIR)/netlist.v'; } >$(GATESIM_DIR)/gate.f
+	@status=0; \
+	echo "gatesim: test $(GATESIM_TEST) on the $(GATESIM_SIZE) netlist"; \
+	start=$$(date +%s); \
+	timeout $(GATESIM_TIMEOUT_S) $(SIMULATOR) sim $(GATESIM_FLAGS) $(GATESIM_DEFINES) -f $(GATESIM_DIR)/gate.f -f dv/tb/files.f \
+	  --top tb_top --seed $(GATESIM_SEED) +test=$(GATESIM_TEST) +seed=$(GATESIM_SEED) \
+	  >$(GATESIM_DIR)/test.log 2>&1; \
+	result=$$?; \
+	if [ $$result -eq 0 ] && grep -q '^PASS: $(GATESIM_TEST)' $(GATESIM_DIR)/test.log; then \
+	  echo "gatesim: PASS $(GATESIM_TEST) in $$(( $$(date +%s) - start )) s"; \
+	else \
+	  tail -n 20 $(GATESIM_DIR)/test.log; \
+	  echo "gatesim: FAIL $(GATESIM_TEST) (exit $$result), see $(GATESIM_DIR)/test.log"; status=1; \
+	fi; \
+	echo "gatesim: control outputs after reset from unknown state"; \
+	start=$$(date +%s); \
+	timeout $(GATESIM_TIMEOUT_S) $(SIMULATOR) sim $(GATESIM_FLAGS) $(GATESIM_DEFINES) -f $(GATESIM_DIR)/gate.f $(GATE_RESET_TB) \
+	  --top tb_gate_reset --seed $(GATESIM_SEED) >$(GATESIM_DIR)/reset.log 2>&1; \
+	result=$$?; \
+	if [ $$result -eq 0 ] && grep -q '^PASS: gate reset' $(GATESIM_DIR)/reset.log; then \
+	  echo "gatesim: PASS reset in $$(( $$(date +%s) - start )) s"; \
+	else \
+	  tail -n 20 $(GATESIM_DIR)/reset.log; \
+	  echo "gatesim: FAIL reset (exit $$result), see $(GATESIM_DIR)/reset.log"; status=1; \
+	fi; \
+	if [ $$status -ne 0 ]; then echo "gatesim: FAILED"; exit 1; fi; \
+	echo "gatesim: passed"
