@@ -60,6 +60,7 @@ include tools/synth.mk
 include formal/formal.mk
 include mutants/mutants.mk
 include coverage/coverage.mk
+include tools/gate.mk
 
 .PHONY: ci lint elab test check-tools
 
