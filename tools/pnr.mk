@@ -1,0 +1,54 @@
+# Layout of the stack build at the layout size on ASAP7 (make pnr)
+
+PNR_CONFIG := syn/config.mk
+PNR_REPORT_TCL := syn/layout_report.tcl
+PNR_REPORT := tools/pnr_report.sh
+PNR_DIR := build/pnr
+PNR_FLOW_TARGET ?= finish
+PNR_CORES ?= $(shell nproc)
+
+# Netlist of the layout size and what it is made from
+PNR_SYNTH_DIR := build/synth/layout
+PNR_NETLIST := $(PNR_SYNTH_DIR)/cws_top.v
+PNR_SOURCES = $(shell cat rtl/cws_macros.f rtl/cws_stack.f 2>/dev/null | sed -e 's/\#.*//' -e 's://.*::' | grep -v '^[[:space:]]*$$')
+PNR_SYNTH_INPUTS = rtl/cws_macros.f rtl/cws_stack.f $(PNR_SOURCES) \
+  tools/synth.mk tools/synth.tcl syn/constraints.sdc
+
+# Stock OpenROAD-flow-scripts run by laypnr in place of openroad. The flow
+# gets gatesyn's netlist, so its own synthesis step only copies the file.
+# Its settings, constraints and report script live in syn/.
+PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
+  WORK_HOME=$(abspath $(PNR_DIR)) \
+  OPENROAD_EXE=$(shell command -v $(ROUTER)) \
+  SYNTH_NETLIST_FILES=$(abspath $(PNR_NETLIST)) \
+  NUM_CORES=$(PNR_CORES)
+
+# Sign-off figures by corner from the last step that the flow finished,
+# then the summary, which fails on any violation or missing report
+PNR_SIGNOFF = { $(PNR_FLOW) run RUN_SCRIPT=$(abspath $(PNR_REPORT_TCL)) RUN_LOG_NAME_STEM=signoff \
+    >$(PNR_DIR)/signoff.log 2>&1 \
+  || { tail -n 20 $(PNR_DIR)/signoff.log >&2; echo "pnr: the sign-off report did not run" >&2; false; }; } \
+  && bash $(PNR_REPORT) $(PNR_DIR) "$$(cat $(PNR_DIR)/flow_seconds 2>/dev/null || echo '?')"
+
+.PHONY: pnr pnr-report
+
+$(PNR_NETLIST): $(PNR_SYNTH_INPUTS)
+	$(MAKE) --no-print-directory synth SYNTH_SIZE=layout
+
+pnr: $(PNR_NETLIST)
+	@command -v $(ROUTER) >/dev/null 2>&1 || { echo "pnr: $(ROUTER) is not on PATH" >&2; exit 1; }
+	@[ -n "$(FLOW_HOME)" ] && [ -f "$(FLOW_HOME)/Makefile" ] || { echo "pnr: FLOW_HOME does not hold the flow" >&2; exit 1; }
+	@rm -rf $(addprefix $(PNR_DIR)/,results reports logs objects) && mkdir -p $(PNR_DIR)
+	@echo "pnr: flow to '$(PNR_FLOW_TARGET)' on $(PNR_CORES) cores, log in $(PNR_DIR)/flow.log"
+	@start=$$(date +%s); \
+	$(PNR_FLOW) $(PNR_FLOW_TARGET) >$(PNR_DIR)/flow.log 2>&1; status=$$?; \
+	echo $$(( $$(date +%s) - start )) >$(PNR_DIR)/flow_seconds; \
+	if [ $$status -ne 0 ]; then tail -n 30 $(PNR_DIR)/flow.log >&2; echo "pnr: the flow stopped, see $(PNR_DIR)/flow.log" >&2; fi; \
+	$(PNR_SIGNOFF); report=$$?; \
+	[ $$status -eq 0 ] && [ $$report -eq 0 ] || { echo "pnr: FAILED" >&2; exit 1; }
+
+# Figures of the last run, again, without running the flow
+pnr-report:
+	@command -v $(ROUTER) >/dev/null 2>&1 || { echo "pnr: $(ROUTER) is not on PATH" >&2; exit 1; }
+	@$(PNR_SIGNOFF)

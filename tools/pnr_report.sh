@@ -1,0 +1,145 @@
+#!/usr/bin/env bash
+# Summary of one layout run; fails on any violation or a missing report
+# Usage: pnr_report.sh PNR_DIR SECONDS
+set -uo pipefail
+
+dir=$1
+seconds=$2
+platform=asap7
+design=cws_top
+reports=$dir/reports/$platform/$design/base
+logs=$dir/logs/$platform/$design/base
+signoff=$reports/signoff
+corners="WC BC"
+status=0
+timing_faults=()
+
+fail() {
+  echo "pnr: $*" >&2
+  status=1
+}
+
+# One value from a "name value" line of design.txt
+figure() {
+  local value
+  value=$(awk -v n="$1" '$1 == n { $1 = ""; sub(/^ +/, ""); print; exit }' "$signoff/design.txt" 2>/dev/null)
+  if [ -z "$value" ]; then
+    fail "no figure '$1' in $signoff/design.txt"
+    echo "?"
+    return
+  fi
+  echo "$value"
+}
+
+# Slack of the one path in a full report
+worst_slack() {
+  local file=$1 value
+  if [ ! -s "$file" ]; then
+    fail "report $file is missing or empty"
+    echo "?"
+    return
+  fi
+  value=$(awk '/slack \((MET|VIOLATED)\)/ { print $1; exit }' "$file")
+  if ! [[ $value =~ ^-?[0-9]+(\.[0-9]+)?$ ]]; then
+    fail "no slack in $file"
+    echo "?"
+    return
+  fi
+  echo "$value"
+}
+
+# Count and sum of the failing ends of an end-format report
+failing() {
+  local file=$1
+  if [ ! -f "$file" ]; then
+    fail "report $file is missing"
+    echo "? ?"
+    return
+  fi
+  awk '/\(VIOLATED\)$/ { n++; s += $(NF - 1) } END { printf "%d %.1f\n", n, s }' "$file"
+}
+
+if [ ! -s "$signoff/design.txt" ]; then
+  echo "pnr: no sign-off report in $signoff" >&2
+  exit 1
+fi
+
+step=$(figure step)
+[ "$step" = "6_final" ] || fail "the flow stopped before the end, figures are of $step"
+
+# Routing
+nets=$(figure nets)
+routed_nets=$(figure routed_nets)
+routed=$(figure routed)
+[ "$routed" = "1" ] || fail "the design is not fully routed"
+[ "$nets" = "$routed_nets" ] || fail "$routed_nets of $nets nets carry wires"
+
+# Router DRC, from its last report and its log
+drc_report=$reports/5_route_drc.rpt
+route_log=$logs/5_2_route.log
+drc="?"
+if [ -f "$drc_report" ]; then
+  drc=$(grep -c '^ *violation type' "$drc_report")
+else
+  fail "router DRC report $drc_report is missing"
+fi
+drc_log="?"
+if [ -f "$route_log" ]; then
+  drc_log=$(grep -o 'Number of violations = [0-9]*' "$route_log" | tail -n 1 | grep -o '[0-9]*$')
+  [ -n "$drc_log" ] || { fail "no violation count in $route_log"; drc_log="?"; }
+else
+  fail "router log $route_log is missing"
+fi
+[ "$drc" = "0" ] || fail "the router leaves $drc DRC violations"
+[ "$drc_log" = "$drc" ] || fail "the router's log counts $drc_log violations, its report $drc"
+
+echo "pnr: $dir, $seconds s, figures of step $step"
+printf '  %-30s %s\n' "parasitics" "$(figure parasitics | tr -d '"')"
+printf '  %-30s %s of %s\n' "routed nets" "$routed_nets" "$nets"
+printf '  %-30s %s\n' "router DRC violations" "$drc"
+printf '  %-30s %s\n' "cells (no macros, fill, taps)" "$(figure logic_cells)"
+printf '  %-30s %s\n' "of which hold buffers" "$(figure hold_buffers)"
+printf '  %-30s %s\n' "macros" "$(figure macros)"
+printf '  %-30s %s\n' "fill, decap and tap cells" "$(figure physical_cells)"
+echo
+printf '  %-6s %12s %14s %8s %12s %14s %8s\n' corner "setup worst" "setup TNS" "ends" "hold worst" "hold TNS" "ends"
+for corner in $corners; do
+  setup_worst=$(worst_slack "$signoff/${corner}_setup_worst.txt")
+  hold_worst=$(worst_slack "$signoff/${corner}_hold_worst.txt")
+  read -r setup_count setup_tns < <(failing "$signoff/${corner}_setup_failing.txt")
+  read -r hold_count hold_tns < <(failing "$signoff/${corner}_hold_failing.txt")
+  printf '  %-6s %9s ps %11s ps %8s %9s ps %11s ps %8s\n' "$corner" \
+    "$setup_worst" "$setup_tns" "$setup_count" "$hold_worst" "$hold_tns" "$hold_count"
+  [[ $setup_worst =~ ^- || $setup_worst = "?" ]] && timing_faults+=("setup fails at $corner ($setup_count ends, worst $setup_worst ps)")
+  [[ $hold_worst =~ ^- || $hold_worst = "?" ]] && timing_faults+=("hold fails at $corner ($hold_count ends, worst $hold_worst ps)")
+  [[ $setup_count = 0 || $setup_worst =~ ^- ]] || timing_faults+=("setup ends and worst slack disagree at $corner")
+  [[ $hold_count = 0 || $hold_worst =~ ^- ]] || timing_faults+=("hold ends and worst slack disagree at $corner")
+done
+echo "  Worst slacks are shown met or not, and TNS sums the failing ends."
+
+# Failing ends, the worst few of each corner and side
+for corner in $corners; do
+  for side in setup hold; do
+    file=$signoff/${corner}_${side}_failing.txt
+    [ -f "$file" ] || continue
+    if grep -q '(VIOLATED)$' "$file"; then
+      echo
+      echo "Failing $side ends at $corner (worst 10, paths in ${file%.txt}_paths.txt)"
+      awk '/\(VIOLATED\)$/ { printf "  %9s  %s\n", $(NF - 1), $1 }' "$file" | sort -g | head -n 10
+    fi
+  done
+done
+
+if [ -s "$signoff/limits.txt" ] && grep -q 'VIOLATED' "$signoff/limits.txt"; then
+  echo
+  echo "Slew, capacitance or fanout limits are violated, see $signoff/limits.txt"
+fi
+
+echo
+for fault in "${timing_faults[@]}"; do
+  fail "$fault"
+done
+if [ "$status" -ne 0 ]; then
+  exit 1
+fi
+echo "pnr: passed"
