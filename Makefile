@@ -61,6 +61,7 @@ include formal/formal.mk
 include mutants/mutants.mk
 include coverage/coverage.mk
 include tools/gate.mk
+include tools/pnr.mk
 
 .PHONY: ci lint elab test check-tools
 
