@@ -9,7 +9,7 @@ PYTHON ?= python3
 
 COVERAGE_BUILD = $(VERILATOR) $(VERILATOR_SIM_FLAGS) $(COVERAGE_FLAGS) -j $(NPROC)
 COVERAGE_TESTS := dv/tests/tests.txt
-COVERAGE_TOP_FILES := rtl/cws_stack.f dv/tb/files.f
+COVERAGE_TOP_FILES := rtl/cws_stack.f formal/cws_sva.f dv/tb/files.f
 
 # One test: label, seed, binary, then its own plusargs
 define COVERAGE_RUN_ONE

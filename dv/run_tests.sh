@@ -10,7 +10,7 @@ timeout_s=${TEST_TIMEOUT:-1200}
 
 tests_file=dv/tests/tests.txt
 known_file=dv/tests/known_issues.txt
-top_files=(rtl/cws_stack.f dv/tb/files.f)
+top_files=(rtl/cws_stack.f formal/cws_sva.f dv/tb/files.f)
 
 rm -rf "$out/results" "$out/logs"
 mkdir -p "$out/results"

@@ -1,0 +1,1 @@
+formal/cws_sva_bind.sv
