@@ -81,8 +81,10 @@ reported as known issues and do not fail `make test`. Any other failure, a
 missing file, a build error, or finding no test fails it. Build output goes to
 `build/`.
 
-`make synth` synthesizes and times the full size. It and the layout targets
-run outside CI. The tools, their versions and the step each one runs are
+`make synth` synthesizes and times the full size. `make pnr` lays out the
+whole block at the layout size, `make eqcheck` proves the synthesized
+netlists equal to the RTL, and `make gatesim` runs the netlist in the
+simulator. These run outside CI. The tools, their versions and the step each one runs are
 listed in [tools/README.rst](tools/README.rst).
 
 The layout runs at 8 warps and 16 lanes from the same configuration as the
@@ -119,15 +121,24 @@ full size, selected by the define `CWS_SIZE_LAYOUT`. The formal proofs run at
 | Formal proofs at the proof size | all pass | 8 of 8 (6 by induction, 2 bounded at depth 11) | `make formal` |
 | Mutants, of 30 | each caught or proved equivalent, at most two waived | 29 caught, 1 waived as equivalent | `make mutants` |
 | Full-size synthesis, worst setup slack at 400 MHz, slow corner | 0 or more | +127 ps, 422,350 cells | `make synth` |
-| Layout at 8 warps and 16 lanes, routed, DRC, setup and hold slack at both corners | clean | not yet measured | `make pnr` |
+| Layout at 8 warps and 16 lanes, whole block: routed nets, router DRC | all routed, 0 violations | 398,817 of 398,817 routed, 0 violations | `make pnr` |
+| Layout setup slack, slow (WC) and fast (BC) corners | 0 or more | +194.6 ps and +842.5 ps | `make pnr` |
+| Layout hold slack, slow (WC) and fast (BC) corners | 0 or more | -49.5 ps and -63.1 ps (missed) | `make pnr` |
+| Synthesized netlists equal to the RTL, layout and full size | proved | both proved equivalent | `make eqcheck` |
+| Synthesized netlist runs a top-level test, and leaves reset from unknown state with every control output known | pass | both pass at the layout size | `make gatesim` |
 
 ## Known issues
 
 - The barrier build is not available yet. Elaborating it stops with a
   message, and `make lint` and `make elab` say that it was not checked.
-- The layout (`make pnr`), the equivalence check of the netlists and the
-  gate-level simulation have not passed yet. Synthesis at the layout size
-  gives about 227,000 cells, twice the architecture's estimate.
+- The layout misses hold at both corners (`make pnr`: -49.5 ps at WC and
+  -63.1 ps at BC). The 100 ps clock uncertainty of the synthesis constraints
+  also applies to hold after the clock tree is built, and the input minimum
+  delays carry no model of the neighbouring blocks' clock latency. Hold repair
+  stopped at the router's buffer limit. Setup, routing and DRC are clean.
+- Synthesis at the layout size gives about 227,000 cells, twice the
+  architecture's estimate, so the layout runs the whole block rather than
+  under the 40,000 cells at which a split is allowed.
 - The synthesis timing uses estimated wires and an ideal clock. Hold is
   timed only in the layout.
 - Mixed ALU and FMA code can lose writeback slots when a 6-cycle booking
