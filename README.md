@@ -137,8 +137,8 @@ full size, selected by the define `CWS_SIZE_LAYOUT`. The formal proofs run at
   delays carry no model of the neighbouring blocks' clock latency. Hold repair
   stopped at the router's buffer limit. Setup, routing and DRC are clean.
 - Synthesis at the layout size gives about 227,000 cells, twice the
-  architecture's estimate, so the layout runs the whole block rather than
-  under the 40,000 cells at which a split is allowed.
+  architecture's estimate. The router still takes the whole block at that
+  size, so the layout is not split.
 - The synthesis timing uses estimated wires and an ideal clock. Hold is
   timed only in the layout.
 - Mixed ALU and FMA code can lose writeback slots when a 6-cycle booking
