@@ -143,8 +143,9 @@ The barrier build is not built yet, so its rows have no test that can run.
      - No split. The layout size is fixed at 8 warps and 16 lanes, and the
        router takes a block of this size whole. The architecture states the
        estimate.
-     - ``make pnr`` (not written yet). Synthesis at the layout size gives
-       about 227,000 cells, twice the estimate.
+     - ``make pnr``. Synthesis at the layout size gives about 227,000
+       cells, twice the estimate. The whole block routes with no DRC
+       violation and meets setup, and misses hold, which is a known issue.
    * - 15
      - Mixed ALU and FMA code loses writeback slots when a 6-cycle booking
        blocks a later 4-cycle one.
