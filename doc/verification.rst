@@ -433,26 +433,126 @@ last column refer to the rows of the Cuyuni-WS design review.
 Cover points
 ------------
 
-The tests are built so that each of these happens. The reference model
-records the stack depth, and the logs report the counts.
+Each cover point is a ``cover property`` at the end of ``tb_top``, sampled at
+the rising clock edge and disabled in reset. Most of them watch the block's
+ports. The ones that need to know what a micro-op did (branch kinds, stack
+depth, barrier releases, causes present) are computed by the monitor from the
+reference model, the front end and the port models, which raise a one-cycle
+pulse that the property counts one cycle later. Every test therefore runs two
+more cycles before it ends. The coverage run counts every cover point with
+Verilator over the whole list, and its report prints the hit count of each one
+and fails when one is never hit. The simulator evaluates the same properties.
+The tests named below are the ones that hit each point at the listed seeds.
 
-* Stack depth of 8 entries reached without a fault, and a ninth push.
-* Divergent forward and backward branches, uniform taken, uniform not taken,
-  unconditional and R255 branches.
-* EXIT leaving live threads, EXIT of the last threads, faults of every stack
-  build cause.
-* A barrier released by arrival, by an exit and by a drained fault, and a
-  barrier reached before the CTA is fully launched.
-* Every launch refusal cause, and every PSLVERR case.
-* SFU and LSU dispatch held by ready, SFU results out of order, LSU results
-  out of order across warps.
-* Back-to-back issue from one warp, and 16 warps issuing under both policies.
-* Every stall cause from 0 to 4 as the only counting cause over a phase, and
-  causes 2, 3 and 4 each winning over the lower causes present with it.
-* A POLICY write in each direction whose access phase falls on a pick where
-  the two policies differ, and one cycle before such a pick.
-* WARP_STATUS showing idle, active, waiting and draining in one read.
-* Several faults counted in FAULT_COUNT before a clear.
+* ``c_event_launch``, ``c_event_resume``, ``c_event_exit`` and
+  ``c_event_fault`` count the events of each kind. LAUNCH and EXIT come from
+  nearly every test, RESUME from every test with a branch or a barrier, and
+  FAULT from the fault tests, ``launch_refusals``, ``stack_overflow_fault``,
+  ``warp_status_states`` and every random seed.
+* ``c_event_burst`` counts events in 14 consecutive cycles (``NUM_WARPS`` -
+  2), as when one barrier releases many warps. Only
+  ``cta_release_with_fault_and_branch`` hits it, with 15 events back to back.
+* ``c_fault_reg_range``, ``c_fault_bad_unit``, ``c_fault_bad_ctrl``,
+  ``c_fault_stack_over``, ``c_fault_stack_under`` and
+  ``c_fault_orphan_sync`` count FAULT events with each cause of the stack
+  build. The first three come from ``fault_causes_and_status``,
+  ``fault_count_and_clear``, the random tests and the other tests that end a
+  warp with a fault, stack overflow only from ``stack_overflow_fault``, and
+  the last two only from ``fault_causes_and_status`` and
+  ``fault_count_and_clear``.
+* ``c_branch_divergent_forward`` and ``c_branch_divergent_backward`` count
+  divergent BRAs by the direction of their target, ``c_branch_uniform_taken``
+  and ``c_branch_uniform_not_taken`` conditional BRAs taken by every active
+  lane or by none, ``c_branch_unconditional`` BRAs with source 0 disabled and
+  ``c_branch_r255`` BRAs on R255. The kind comes from the model's lane values
+  before the BRA steps it. The random programs (``random``, ``random_long``
+  and the traffic of ``reset_with_loads_in_flight``) hit the first four.
+  Forward divergence also comes from the divergence and fault tests, backward
+  divergence from ``loop_varying_trip_counts``, uniform branches from
+  ``nested_divergence_full_depth``, ``loop_varying_trip_counts`` and
+  ``cta_release_with_fault_and_branch``, and unconditional and R255 branches
+  only from ``nested_divergence_full_depth`` and ``stack_overflow_fault``.
+* ``c_stack_full`` counts a push that fills a warp's stack to 8 entries in the
+  model (``nested_divergence_full_depth``, ``stack_overflow_fault``). The
+  ninth push is ``c_fault_stack_over``.
+* ``c_exit_partial`` counts an EXIT that leaves live threads
+  (``partial_exit_divergent``). EXIT of the last threads is
+  ``c_event_exit``.
+* ``c_release_by_arrival``, ``c_release_by_exit`` and ``c_release_by_fault``
+  count CTA barrier releases in the model by what released them, a BAR that
+  completes the count, an EXIT or a fault of a warp of the CTA. The model
+  counts a faulted warp as exited at once, while the block waits until it has
+  drained, which ``cta_barrier_after_fault`` checks. Release by arrival comes
+  from the barrier tests, the other tests with a BAR and the random tests,
+  release by an exit only from the random tests, and release by a fault from
+  ``cta_barrier_after_fault``, ``cta_release_with_fault_and_branch``,
+  ``random`` at seed 58 and ``random_long`` at seed 89.
+* ``c_bar_before_cta_launched`` counts a BAR issued while the CTA has fewer
+  warps launched than its count (``cta_partial_launch``,
+  ``cta_release_with_fault_and_branch``, ``cta_barrier_after_fault`` and the
+  tests that launch a CTA of two one warp at a time).
+* ``c_launch_refused_busy``, ``c_launch_refused_alloc``,
+  ``c_launch_refused_cta_count`` and ``c_launch_refused_cta_full`` count
+  LAUNCH_CMD writes that the model refuses with each cause
+  (``launch_refusals``, ``launch_err_first_cause``).
+* ``c_pslverr_unmapped``, ``c_pslverr_unaligned``, ``c_pslverr_read_only``
+  and ``c_pslverr_partial_strobe`` count accesses that end with PSLVERR, for
+  an unmapped word, an unaligned address, a write to a read-only register and
+  a write to a writable register with partial strobes (``apb_regs``).
+* ``c_sfu_dispatch_held`` and ``c_lsu_dispatch_held`` count dispatches that
+  wait at least one cycle for ready and are then taken.
+  ``c_sfu_dispatch_held_long`` and ``c_lsu_dispatch_held_long`` count holds
+  that reach 100 cycles. Short holds come from the random tests,
+  ``war_stalled_collector``, ``waw_variable_latency``, ``stall_causes`` and
+  ``reset_with_loads_in_flight``, and on the LSU also from
+  ``lsu_long_backpressure``, ``bar_after_store_lsu_stalled``,
+  ``reuse_stale_after_write`` and ``divergent_loads_and_sfu``. The long SFU
+  hold comes from ``stall_causes`` and the long LSU hold from
+  ``lsu_long_backpressure``.
+* ``c_sfu_result_out_of_order`` counts an SFU result returned while an older
+  SFU dispatch is still out, and ``c_lsu_result_across_warps`` an LSU result
+  returned while an older LSU dispatch of another warp is still out. Both are
+  hit by the random tests, ``war_stalled_collector``,
+  ``waw_variable_latency``, ``stall_causes`` and ``divergent_loads_and_sfu``,
+  the LSU one also by the LSU and barrier tests.
+* ``c_back_to_back_issue`` counts one warp traced in two consecutive cycles.
+  Every test hits it, ``perf_alu`` most often.
+* ``c_all_warps_issue_gto`` and ``c_all_warps_issue_rr`` count rounds in
+  which all 16 warps have issued since the last POLICY write or the last
+  round, under each policy. The testbench follows the policy from the POLICY
+  writes on the bus. Greedy-then-oldest rounds come from the performance
+  tests, ``launch_burst``, ``policy_switch``,
+  ``load_under_alu_stream_one_bank``, ``cta_release_with_fault_and_branch``
+  and the random tests, and round-robin rounds from ``rr_issue_bound``,
+  ``policy_switch`` and the random tests.
+* ``c_policy_to_rr_on_split``, ``c_policy_to_rr_before_split``,
+  ``c_policy_to_gto_on_split`` and ``c_policy_to_gto_before_split`` count
+  POLICY writes that change the policy, with the access phase in the cycle in
+  which the two policies pick different warps, or in the cycle before it.
+  ``policy_switch_timing`` records that cycle and hits each point once.
+* ``c_stall_idle_counts``, ``c_stall_wait_counts``, ``c_stall_empty_counts``,
+  ``c_stall_scoreboard_counts``, ``c_stall_collector_counts`` and
+  ``c_stall_pipeline_counts`` count reads of STALL_COUNT[0] to [5] that are
+  not zero. Causes 0, 2, 3 and 5 are hit by the counter check at the end of
+  nearly every test, cause 1 by the barrier tests, and cause 4 by the busy
+  tests (performance, random, LSU and bank tests, ``stall_causes``).
+* ``c_stall_idle_alone``, ``c_stall_wait_alone``, ``c_stall_empty_alone``,
+  ``c_stall_scoreboard_alone`` and ``c_stall_collector_alone`` count
+  phases in which, after a COUNTER_CTRL clear, the reads of all six
+  STALL_COUNT registers show that cause as the only one counted
+  (``stall_causes``, and for cause 0 also ``apb_regs``).
+* ``c_stall_empty_over_lower``, ``c_stall_scoreboard_over_lower`` and
+  ``c_stall_collector_over_lower`` count such phases for causes 2, 3 and 4
+  in which every lower cause from 1 up was present in every cycle from the
+  clear to the last read (``stall_causes``). The testbench takes cause 1 as
+  present when a model warp waits at BAR, cause 2 when an active warp has no
+  micro-op buffered, and cause 3 when an active warp has micro-ops buffered
+  while one of its SFU or LSU results is out.
+* ``c_warp_status_all_states`` counts a WARP_STATUS read that shows idle,
+  active, waiting and draining warps (``warp_status_states``).
+* ``c_fault_count_several`` counts a FAULT_STATUS clear after FAULT_COUNT has
+  read 2 or more since the last clear (``fault_count_and_clear``,
+  ``stack_overflow_fault``).
 
 No situation at the ports makes cause 5 (pipeline) certain, because the
 specification does not give the cycle in which a filled micro-op becomes

@@ -1693,6 +1693,7 @@ task automatic policy_round(int old_policy, int new_policy, int offset);
          disp_cycle[1]
          ));
   t = disp_cycle[0] + ALU_LATENCY + 2;
+  policy_split_cycle = t + 1;
   target = t + offset;
   wait_cycles(int'(target - cycle - 2));
   apb_access(1, ADDR_POLICY, new_policy, 4'hF, data, err, access);

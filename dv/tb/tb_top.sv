@@ -171,6 +171,56 @@ module tb_top;
   int            launch_err_cause;
   int            launch_err_warp;
 
+  // Cover point state
+  // Pulses that come from the model are built in cover_next while the
+  // monitor runs and reach the cover properties through cover_pulse, one
+  // cycle later.
+  typedef struct packed {
+    logic                        branch_divergent_forward;
+    logic                        branch_divergent_backward;
+    logic                        branch_uniform_taken;
+    logic                        branch_uniform_not_taken;
+    logic                        branch_unconditional;
+    logic                        branch_r255;
+    logic                        stack_full;
+    logic                        exit_partial;
+    logic                        bar_before_cta_launched;
+    logic                        release_by_arrival;
+    logic                        release_by_exit;
+    logic                        release_by_fault;
+    logic                        sfu_result_overtakes;
+    logic                        lsu_result_overtakes;
+    logic                        sfu_held_long;
+    logic                        lsu_held_long;
+    logic                        all_warps_issued_gto;
+    logic                        all_warps_issued_rr;
+    logic                        policy_write_on_split;
+    logic                        policy_write_before_split;
+    logic [NUM_STALL_CAUSES-1:0] stall_alone;
+    logic [NUM_STALL_CAUSES-1:0] stall_over_lower;
+    logic                        fault_clear_after_several;
+  } cover_pulse_t;
+
+  // Held dispatch runs and event runs that count as long
+  localparam int LONG_HOLD = 100;
+  localparam int EVENT_BURST = NUM_WARPS - 2;
+
+  cover_pulse_t                        cover_next;
+  cover_pulse_t                        cover_pulse;
+  cws_var_req                          sfu_outstanding    [$];
+  cws_var_req                          lsu_outstanding    [$];
+  int                                  sfu_held_run;
+  int                                  lsu_held_run;
+  policy_e                             policy_now;
+  logic         [       NUM_WARPS-1:0] issuers;
+  longint                              policy_split_cycle;
+  bit                                  stall_phase_open;
+  logic         [NUM_STALL_CAUSES-1:0] stall_read;
+  logic         [NUM_STALL_CAUSES-1:0] stall_counted;
+  logic         [NUM_STALL_CAUSES-1:0] stall_lower_held;
+  logic         [                31:0] fault_count_seen;
+  launch_err_e                         launch_refusal;
+
   function automatic void fail(string msg);
     error_count++;
     if (error_count <= 30) $display("ERROR: [%0d] %s", cycle, msg);
@@ -250,6 +300,179 @@ module tb_top;
     return op;
   endfunction
 
+  // Model view of a warp just before its traced micro-op steps the model
+  typedef struct {
+    bit     in_program;
+    uop_t   uop;
+    lanes_t active;
+    lanes_t live;
+    lanes_t taken;
+    int     depth;
+    int     cta;
+    int     arrived;
+    bit     cta_partial;
+    bit     faulted;
+  } issue_view_t;
+
+  function automatic issue_view_t view_issue(int w, int unsigned pc);
+    issue_view_t v;
+    cws_ref_warp m = model.warps[w];
+    v.in_program = m.state == MW_ACTIVE && m.prog != null && m.prog.has(pc);
+    v.uop = v.in_program ? m.prog.get(pc) : uop_blank();
+    v.active = m.active;
+    v.live = m.live;
+    v.taken = '0;
+    if (v.uop.src_en[0] && v.uop.src[0] != ZERO_REG)
+      for (int l = 0; l < NUM_LANES; l++) v.taken[l] = m.regs[v.uop.src[0]][l] != 0;
+    v.taken &= v.active;
+    v.depth = m.stack.size();
+    v.cta = m.cta;
+    v.arrived = model.ctas[m.cta].arrived;
+    v.cta_partial = model.ctas[m.cta].launched < model.ctas[m.cta].expected;
+    v.faulted = m.faulted;
+    return v;
+  endfunction
+
+  // Branch kind, stack depth, partial EXIT and barrier release of one issue
+  function automatic void cover_issue(int w, issue_view_t v);
+    cws_ref_warp m = model.warps[w];
+    bit is_ctrl = v.in_program && v.uop.unit == UNIT_CTRL;
+    bit is_bar = is_ctrl && v.uop.opcode == CTRL_BAR;
+    bit is_exit = is_ctrl && v.uop.opcode == CTRL_EXIT;
+    if (is_ctrl && v.uop.opcode == CTRL_BRA) begin
+      if (!v.uop.src_en[0]) cover_next.branch_unconditional = 1'b1;
+      else if (v.uop.src[0] == ZERO_REG) cover_next.branch_r255 = 1'b1;
+      else if (v.taken == v.active) cover_next.branch_uniform_taken = 1'b1;
+      else if (v.taken == '0) cover_next.branch_uniform_not_taken = 1'b1;
+      else if (v.uop.target > v.uop.pc) cover_next.branch_divergent_forward = 1'b1;
+      else cover_next.branch_divergent_backward = 1'b1;
+    end
+    if (v.depth < STACK_DEPTH && m.stack.size() == STACK_DEPTH) cover_next.stack_full = 1'b1;
+    if (is_exit && (v.live & ~v.active) != '0) cover_next.exit_partial = 1'b1;
+    if (is_bar && v.cta_partial) cover_next.bar_before_cta_launched = 1'b1;
+
+    // A release clears the arrival count of the warp's CTA
+    if (model.ctas[v.cta].arrived == 0 && (v.arrived > 0 || is_bar)) begin
+      if (is_bar) cover_next.release_by_arrival = 1'b1;
+      else if (m.faulted && !v.faulted) cover_next.release_by_fault = 1'b1;
+      else if (is_exit) cover_next.release_by_exit = 1'b1;
+    end
+
+    // Every warp issued since the last POLICY write or the last such round
+    issuers[w] = 1'b1;
+    if (&issuers) begin
+      if (policy_now == POLICY_GTO) cover_next.all_warps_issued_gto = 1'b1;
+      else cover_next.all_warps_issued_rr = 1'b1;
+      issuers = '0;
+    end
+  endfunction
+
+  // Retire a returned request and tell whether an older one is still out
+  function automatic bit retire_sfu(cws_var_req req);
+    foreach (sfu_outstanding[i]) begin
+      if (sfu_outstanding[i] == req) begin
+        sfu_outstanding.delete(i);
+        return i > 0;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit retire_lsu(cws_var_req req);
+    foreach (lsu_outstanding[i]) begin
+      if (lsu_outstanding[i] == req) begin
+        lsu_outstanding.delete(i);
+        return i > 0;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Stall causes that the testbench sees present in this cycle
+  // Bit 1 is a warp at a barrier, bit 2 an active warp with no micro-op
+  // buffered, and bit 3 an active warp with micro-ops buffered while one of
+  // its SFU or LSU results is still out.
+  function automatic logic [NUM_STALL_CAUSES-1:0] stall_present();
+    logic [NUM_STALL_CAUSES-1:0] present = '0;
+    for (int w = 0; w < NUM_WARPS; w++) begin
+      bit result_out = 1'b0;
+      foreach (sfu_outstanding[i]) if (int'(sfu_outstanding[i].disp.warp) == w) result_out = 1'b1;
+      foreach (lsu_outstanding[i]) if (int'(lsu_outstanding[i].disp.warp) == w) result_out = 1'b1;
+      if (model.warps[w].state == MW_WAITING) present[STALL_WAIT] = 1'b1;
+      if (model.warps[w].state == MW_ACTIVE) begin
+        if (fe.buffered[w] == 0) present[STALL_EMPTY] = 1'b1;
+        else if (result_out) present[STALL_SCOREBOARD] = 1'b1;
+      end
+    end
+    return present;
+  endfunction
+
+  // Register accesses seen at the APB port
+  function automatic void cover_apb();
+    int k;
+    if (!(psel && penable && pready === 1'b1) || pslverr !== 1'b0) return;
+    if (pwrite) begin
+      case (paddr)
+        ADDR_POLICY: begin
+          if (pwdata[0] != policy_now && cycle == policy_split_cycle)
+            cover_next.policy_write_on_split = 1'b1;
+          if (pwdata[0] != policy_now && cycle + 1 == policy_split_cycle)
+            cover_next.policy_write_before_split = 1'b1;
+          policy_now = policy_e'(pwdata[0]);
+          issuers = '0;
+        end
+        ADDR_COUNTER_CTRL: begin
+          if (pwdata[0]) begin
+            stall_phase_open = 1'b1;
+            stall_read = '0;
+            stall_counted = '0;
+            stall_lower_held = '1;
+          end
+        end
+        ADDR_FAULT_STATUS: begin
+          if (pwdata[0]) begin
+            if (fault_count_seen >= 2) cover_next.fault_clear_after_several = 1'b1;
+            fault_count_seen = 0;
+          end
+        end
+        default: ;
+      endcase
+    end else if (paddr == ADDR_FAULT_COUNT) begin
+      if (prdata > fault_count_seen) fault_count_seen = prdata;
+    end else if (paddr >= ADDR_STALL_BASE && paddr < ADDR_STALL_BASE + 12'(4 * NUM_STALL_CAUSES)
+                 && stall_phase_open) begin
+      k = int'(paddr[APB_ADDR_W-1:2] - ADDR_STALL_BASE[APB_ADDR_W-1:2]);
+      stall_read[k] = 1'b1;
+      stall_counted[k] = prdata != 0;
+      // Once all six are read, a cause that counted alone
+      if (&stall_read) begin
+        for (int c = 0; c < NUM_STALL_CAUSES; c++) begin
+          logic [NUM_STALL_CAUSES-1:0] lower = NUM_STALL_CAUSES'((1 << c) - 2);
+          if (stall_counted == NUM_STALL_CAUSES'(1 << c)) begin
+            cover_next.stall_alone[c] = 1'b1;
+            if (c >= STALL_EMPTY && (stall_lower_held & lower) == lower)
+              cover_next.stall_over_lower[c] = 1'b1;
+          end
+        end
+        stall_phase_open = 1'b0;
+      end
+    end
+  endfunction
+
+  function automatic void cover_reset();
+    sfu_outstanding.delete();
+    lsu_outstanding.delete();
+    sfu_held_run = 0;
+    lsu_held_run = 0;
+    policy_now = POLICY_GTO;
+    issuers = '0;
+    stall_phase_open = 1'b0;
+    stall_read = '0;
+    stall_counted = '0;
+    stall_lower_held = '0;
+    fault_count_seen = 0;
+  endfunction
+
   // Sampling at the clock edge
   always @(posedge clk) begin
     if (env_ready) monitor();
@@ -266,10 +489,12 @@ module tb_top;
           || lsu_valid !== 1'b0 || event_valid !== 1'b0 || trace_valid !== 1'b0))
         fail("reset: a valid output is high after the first edge in reset");
       rst_prev = 1'b0;
+      cover_pulse <= '0;
       cycle++;
       return;
     end
-    rst_prev = 1'b1;
+    rst_prev   = 1'b1;
+    cover_next = '0;
 
     if (verbose)
       $display(
@@ -288,7 +513,9 @@ module tb_top;
     // Issue trace
     if (trace_valid === 1'b1) begin
       int w = int'(trace.warp);
+      issue_view_t view = view_issue(w, trace.pc);
       op = model.step_issue(w, trace.pc, trace.mask, cycle);
+      cover_issue(w, view);
       fe.on_issue(w);
       if (last_trace_cycle == cycle - 1 && last_trace_warp == w) back_to_back++;
       if (gap_window && last_issue_index[w] >= 0
@@ -318,6 +545,7 @@ module tb_top;
       if (sfu_ready) begin
         op = check_dispatch(UNIT_SFU, sfu_disp, sfu_operands);
         sfu_port.accept(cycle, sfu_disp, sfu_operands, op);
+        sfu_outstanding.push_back(sfu_port.inflight[int'(sfu_disp.warp)][$]);
         sfu_wait = 1'b0;
       end else begin
         sfu_wait = 1'b1;
@@ -330,6 +558,7 @@ module tb_top;
       if (lsu_ready) begin
         op = check_dispatch(UNIT_LSU, lsu_disp, lsu_operands);
         lsu_port.accept(cycle, lsu_disp, lsu_operands, op);
+        lsu_outstanding.push_back(lsu_port.inflight[int'(lsu_disp.warp)][$]);
         lsu_wait = 1'b0;
       end else begin
         lsu_wait = 1'b1;
@@ -337,10 +566,20 @@ module tb_top;
       end
     end else if (lsu_wait) fail("lsu: dispatch withdrawn before it was taken");
     if (dispatches > 1) fail($sformatf("dispatch: %0d dispatches in one cycle", dispatches));
+    sfu_held_run = (sfu_valid === 1'b1 && sfu_ready !== 1'b1) ? sfu_held_run + 1 : 0;
+    lsu_held_run = (lsu_valid === 1'b1 && lsu_ready !== 1'b1) ? lsu_held_run + 1 : 0;
+    cover_next.sfu_held_long = sfu_held_run == LONG_HOLD;
+    cover_next.lsu_held_long = lsu_held_run == LONG_HOLD;
 
     // Variable-latency results
-    if (sfu_result_valid && sfu_result_ready === 1'b1) sfu_port.result_taken();
-    if (lsu_result_valid && lsu_result_ready === 1'b1) lsu_port.result_taken();
+    if (sfu_result_valid && sfu_result_ready === 1'b1) begin
+      cover_next.sfu_result_overtakes = retire_sfu(sfu_port.presenting);
+      sfu_port.result_taken();
+    end
+    if (lsu_result_valid && lsu_result_ready === 1'b1) begin
+      cover_next.lsu_result_overtakes = retire_lsu(lsu_port.presenting);
+      lsu_port.result_taken();
+    end
 
     // Fill
     if (uop_valid && uop_ready[uop_warp] === 1'b1) fe.on_taken(int'(uop_warp), uop);
@@ -356,6 +595,10 @@ module tb_top;
 
     while (model.errors.size() > 0) fail(model.errors.pop_front());
     while (lsu_port.errors.size() > 0) fail(lsu_port.errors.pop_front());
+
+    if (stall_phase_open) stall_lower_held &= stall_present();
+    cover_apb();
+    cover_pulse <= cover_next;
     cycle++;
   endtask
 
@@ -431,6 +674,7 @@ module tb_top;
     sfu_wait = 1'b0;
     lsu_wait = 1'b0;
     launch_err_sticky = 0;
+    cover_reset();
     rst_n <= 1'b1;
     reset_end_cycle = cycle;
   endtask
@@ -516,7 +760,9 @@ module tb_top;
     #1;
     if (pready !== 1'b1 || pslverr !== 1'b0) fail("apb: LAUNCH_CMD write not accepted cleanly");
     if (cause == LERR_NONE) void'(model.launch(w, pc, mask, cta, cta_warps, base, size, p));
+    launch_refusal = launch_err_e'(cause);
     @(negedge clk);
+    launch_refusal = LERR_NONE;
     psel <= 1'b0;
     penable <= 1'b0;
     if (cause != LERR_NONE && !launch_err_sticky) begin
@@ -644,6 +890,8 @@ module tb_top;
   endtask
 
   task automatic end_test();
+    // Cover pulses are counted one edge after they are raised
+    wait_cycles(2);
     while (model.errors.size() > 0) fail(model.errors.pop_front());
     while (lsu_port.errors.size() > 0) fail(lsu_port.errors.pop_front());
     $display("INFO cycles %0d issued %0d faults %0d fills %0d", cycle, model.total_issue,
@@ -726,6 +974,11 @@ module tb_top;
     tests_started = 1'b0;
     sfu_wait = 1'b0;
     lsu_wait = 1'b0;
+    cover_next = '0;
+    cover_pulse = '0;
+    policy_split_cycle = -1;
+    launch_refusal = LERR_NONE;
+    cover_reset();
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     verbose = $test$plusargs("verbose");
@@ -745,5 +998,212 @@ module tb_top;
     end
     tests_started = 1'b1;
   end
+
+  // APB accesses at the port, for the cover points
+  logic       apb_done;
+  logic       apb_read_done;
+  logic       apb_write_done;
+  logic       apb_aligned;
+  logic       apb_mapped;
+  logic       apb_read_only;
+  logic [3:0] status_states;
+
+  assign apb_done = psel && penable && pready;
+  assign apb_read_done = apb_done && !pwrite;
+  assign apb_write_done = apb_done && pwrite;
+  assign apb_aligned = paddr[1:0] == 2'b00;
+
+  always_comb begin
+    apb_mapped = 1'b1;
+    apb_read_only = 1'b0;
+    case ({
+      paddr[APB_ADDR_W-1:2], 2'b00
+    })
+      ADDR_ID, ADDR_CONFIG, ADDR_WARP_STATUS, ADDR_FAULT_PC, ADDR_FAULT_COUNT, ADDR_CYCLE_COUNT,
+          ADDR_ISSUE_COUNT:
+      apb_read_only = 1'b1;
+      ADDR_POLICY, ADDR_LAUNCH_PC, ADDR_LAUNCH_MASK, ADDR_LAUNCH_CFG, ADDR_LAUNCH_ALLOC,
+          ADDR_LAUNCH_CMD, ADDR_LAUNCH_ERR, ADDR_FAULT_STATUS, ADDR_COUNTER_CTRL:
+      ;
+      default: begin
+        if (paddr >= ADDR_STALL_BASE && paddr < ADDR_STALL_BASE + 12'(4 * NUM_STALL_CAUSES))
+          apb_read_only = 1'b1;
+        else apb_mapped = 1'b0;
+      end
+    endcase
+  end
+
+  // Warp states present in the WARP_STATUS value on the bus
+  always_comb begin
+    status_states = '0;
+    for (int w = 0; w < NUM_WARPS; w++) status_states[prdata[2*w+:2]] = 1'b1;
+  end
+
+  // Cover points
+  // Events and fault causes
+  c_event_launch :
+  cover property (@(posedge clk) disable iff (!rst_n) event_valid && event_out.kind == EVT_LAUNCH);
+  c_event_resume :
+  cover property (@(posedge clk) disable iff (!rst_n) event_valid && event_out.kind == EVT_RESUME);
+  c_event_exit :
+  cover property (@(posedge clk) disable iff (!rst_n) event_valid && event_out.kind == EVT_EXIT);
+  c_event_fault :
+  cover property (@(posedge clk) disable iff (!rst_n) event_valid && event_out.kind == EVT_FAULT);
+  c_event_burst :
+  cover property (@(posedge clk) disable iff (!rst_n) event_valid [* EVENT_BURST]);
+  c_fault_reg_range :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      event_valid && event_out.kind == EVT_FAULT && event_out.cause == FAULT_REG_RANGE);
+  c_fault_bad_unit :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      event_valid && event_out.kind == EVT_FAULT && event_out.cause == FAULT_BAD_UNIT);
+  c_fault_bad_ctrl :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      event_valid && event_out.kind == EVT_FAULT && event_out.cause == FAULT_BAD_CTRL);
+  c_fault_stack_over :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      event_valid && event_out.kind == EVT_FAULT && event_out.cause == FAULT_STACK_OVER);
+  c_fault_stack_under :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      event_valid && event_out.kind == EVT_FAULT && event_out.cause == FAULT_STACK_UNDER);
+  c_fault_orphan_sync :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      event_valid && event_out.kind == EVT_FAULT && event_out.cause == FAULT_ORPHAN_SYNC);
+
+  // Divergence and barriers, from the model
+  c_branch_divergent_forward :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_pulse.branch_divergent_forward);
+  c_branch_divergent_backward :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_pulse.branch_divergent_backward);
+  c_branch_uniform_taken :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_pulse.branch_uniform_taken);
+  c_branch_uniform_not_taken :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_pulse.branch_uniform_not_taken);
+  c_branch_unconditional :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_pulse.branch_unconditional);
+  c_branch_r255 :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_pulse.branch_r255);
+  c_stack_full :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_pulse.stack_full);
+  c_exit_partial :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_pulse.exit_partial);
+  c_bar_before_cta_launched :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_pulse.bar_before_cta_launched);
+  c_release_by_arrival :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_pulse.release_by_arrival);
+  c_release_by_exit :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_pulse.release_by_exit);
+  c_release_by_fault :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_pulse.release_by_fault);
+
+  // Launch refusals and APB errors
+  c_launch_refused_busy :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      apb_write_done && paddr == ADDR_LAUNCH_CMD && launch_refusal == LERR_BUSY);
+  c_launch_refused_alloc :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      apb_write_done && paddr == ADDR_LAUNCH_CMD && launch_refusal == LERR_ALLOC);
+  c_launch_refused_cta_count :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      apb_write_done && paddr == ADDR_LAUNCH_CMD && launch_refusal == LERR_CTA_COUNT);
+  c_launch_refused_cta_full :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      apb_write_done && paddr == ADDR_LAUNCH_CMD && launch_refusal == LERR_CTA_FULL);
+  c_pslverr_unmapped :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      apb_done && pslverr && apb_aligned && !apb_mapped);
+  c_pslverr_unaligned :
+  cover property (@(posedge clk) disable iff (!rst_n) apb_done && pslverr && !apb_aligned);
+  c_pslverr_read_only :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      apb_write_done && pslverr && apb_aligned && apb_read_only);
+  c_pslverr_partial_strobe :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      apb_write_done && pslverr && apb_aligned && apb_mapped && !apb_read_only
+      && pstrb != 4'b1111);
+
+  // SFU and LSU ports
+  c_sfu_dispatch_held :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      sfu_valid && !sfu_ready ##1 sfu_valid && sfu_ready);
+  c_lsu_dispatch_held :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      lsu_valid && !lsu_ready ##1 lsu_valid && lsu_ready);
+  c_sfu_dispatch_held_long :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_pulse.sfu_held_long);
+  c_lsu_dispatch_held_long :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_pulse.lsu_held_long);
+  c_sfu_result_out_of_order :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_pulse.sfu_result_overtakes);
+  c_lsu_result_across_warps :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_pulse.lsu_result_overtakes);
+
+  // Issue and policy
+  c_back_to_back_issue :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      trace_valid ##1 trace_valid && trace.warp == $past(
+      trace.warp
+  ));
+  c_all_warps_issue_gto :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_pulse.all_warps_issued_gto);
+  c_all_warps_issue_rr :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_pulse.all_warps_issued_rr);
+  c_policy_to_rr_on_split :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cover_pulse.policy_write_on_split && policy_now == POLICY_LRR);
+  c_policy_to_rr_before_split :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cover_pulse.policy_write_before_split && policy_now == POLICY_LRR);
+  c_policy_to_gto_on_split :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cover_pulse.policy_write_on_split && policy_now == POLICY_GTO);
+  c_policy_to_gto_before_split :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cover_pulse.policy_write_before_split && policy_now == POLICY_GTO);
+
+  // Stall counters
+  c_stall_idle_counts :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      apb_read_done && paddr == ADDR_STALL_BASE + 12'(4 * STALL_IDLE) && prdata != 0);
+  c_stall_wait_counts :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      apb_read_done && paddr == ADDR_STALL_BASE + 12'(4 * STALL_WAIT) && prdata != 0);
+  c_stall_empty_counts :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      apb_read_done && paddr == ADDR_STALL_BASE + 12'(4 * STALL_EMPTY) && prdata != 0);
+  c_stall_scoreboard_counts :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      apb_read_done && paddr == ADDR_STALL_BASE + 12'(4 * STALL_SCOREBOARD) && prdata != 0);
+  c_stall_collector_counts :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      apb_read_done && paddr == ADDR_STALL_BASE + 12'(4 * STALL_COLLECTOR) && prdata != 0);
+  c_stall_pipeline_counts :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      apb_read_done && paddr == ADDR_STALL_BASE + 12'(4 * STALL_PIPELINE) && prdata != 0);
+  c_stall_idle_alone :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_pulse.stall_alone[STALL_IDLE]);
+  c_stall_wait_alone :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_pulse.stall_alone[STALL_WAIT]);
+  c_stall_empty_alone :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_pulse.stall_alone[STALL_EMPTY]);
+  c_stall_scoreboard_alone :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_pulse.stall_alone[STALL_SCOREBOARD]);
+  c_stall_collector_alone :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_pulse.stall_alone[STALL_COLLECTOR]);
+  c_stall_empty_over_lower :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_pulse.stall_over_lower[STALL_EMPTY]);
+  c_stall_scoreboard_over_lower :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cover_pulse.stall_over_lower[STALL_SCOREBOARD]);
+  c_stall_collector_over_lower :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cover_pulse.stall_over_lower[STALL_COLLECTOR]);
+
+  // Status registers
+  c_warp_status_all_states :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      apb_read_done && !pslverr && paddr == ADDR_WARP_STATUS && status_states == 4'b1111);
+  c_fault_count_several :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_pulse.fault_clear_after_several);
 
 endmodule
