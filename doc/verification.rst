@@ -607,6 +607,43 @@ The five tests ``stall_causes``, ``policy_switch_timing``,
 at seed 1. In the busy phase of ``stall_causes`` cause 5 counted 232 cycles
 against 680 issues, and cause 4 none.
 
+``make coverage`` measured 99.6% of the RTL's lines and 99.4% of its
+branches over the whole list and the unit testbenches, and every cover point
+above was hit. The misses are the saturation of FAULT_COUNT and a stack pop
+that runs past the bottom, which the stack proof shows to be unreachable for
+EXIT.
+
 Not covered yet: the barrier build (not built), a deterministic cause 5
-(pipeline) phase, FAULT_COUNT saturation and counter wrap, two faults in one
-cycle, and line and branch coverage.
+(pipeline) phase, FAULT_COUNT saturation and counter wrap, and two faults in
+one cycle.
+
+Planned tests for the barrier build
+-----------------------------------
+
+The barrier build is specified but not built. These tests are planned for it
+and will use the same model, extended with per-thread pcs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - What it checks
+   * - ``barrier_election_lock_holder``
+     - Threads 0 and 31 spin at one pc, threads 1 and 30 at another, and
+       thread 15 holds the lock at a third. With the search starting after
+       the previously elected thread, thread 15 runs within two yields.
+   * - ``barrier_bssy_clash``
+     - An outer if/else under barrier 0 whose arms both run BSSY 1. The
+       second BSSY 1 faults with ``FAULT_BARRIER_CLASH`` and changes nothing.
+   * - ``barrier_exit_completes_bsync``
+     - One group parks at BSYNC 0 and the other group exits. The parked
+       group is released.
+   * - ``barrier_deadlock_fault``
+     - Every live thread waits at a convergence barrier that cannot release.
+       The warp faults with ``FAULT_DEADLOCK``.
+   * - ``barrier_spin_lock``
+     - A spin lock with the holder in every lane in turn makes progress
+       under the 64-slot yield.
+   * - ``partial_exit_divergent``
+     - The stack build's test, run on the barrier build.
