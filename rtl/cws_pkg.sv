@@ -153,53 +153,53 @@ package cws_pkg;
 
   // Micro-op as delivered by the front end
   typedef struct packed {
-    logic [PC_W-1:0]             pc;
-    logic [2:0]                  unit;
-    logic [OPCODE_W-1:0]         opcode;
-    logic                        dst_en;
-    logic [REG_W-1:0]            dst;
-    logic [NUM_SRCS-1:0]         src_en;
-    logic [NUM_SRCS-1:0]         reuse;
+    logic [PC_W-1:0]                pc;
+    logic [2:0]                     unit;
+    logic [OPCODE_W-1:0]            opcode;
+    logic                           dst_en;
+    logic [REG_W-1:0]               dst;
+    logic [NUM_SRCS-1:0]            src_en;
+    logic [NUM_SRCS-1:0]            reuse;
     logic [NUM_SRCS-1:0][REG_W-1:0] src;
-    logic [DATA_W-1:0]           imm;
-    logic [PC_W-1:0]             target;
-    logic [CBAR_W-1:0]           barrier;
+    logic [DATA_W-1:0]              imm;
+    logic [PC_W-1:0]                target;
+    logic [CBAR_W-1:0]              barrier;
   } uop_t;
 
   // Operand location, precomputed at fill
   typedef struct packed {
-    logic             read;
-    logic [REG_W-1:0] reg_num;
+    logic              read;
+    logic [REG_W-1:0]  reg_num;
     logic [BANK_W-1:0] bank;
-    logic [ROW_W-1:0] row;
+    logic [ROW_W-1:0]  row;
   } operand_t;
 
   // Buffered micro-op after fill-time decode
   // A source with read low supplies zero. A destination with read low is
   // not written. fault holds the cause of a fault at issue, or FAULT_NONE.
   typedef struct packed {
-    logic [PC_W-1:0]             pc;
-    logic [2:0]                  unit;
-    logic [OPCODE_W-1:0]         opcode;
-    operand_t                    dst;
-    logic [NUM_SRCS-1:0]         reuse;
-    logic [NUM_SRCS-1:0]         src_used;
-    operand_t [NUM_SRCS-1:0]     src;
-    logic [DATA_W-1:0]           imm;
-    logic [PC_W-1:0]             target;
-    logic [CBAR_W-1:0]           barrier;
-    logic [3:0]                  fault;
+    logic [PC_W-1:0]         pc;
+    logic [2:0]              unit;
+    logic [OPCODE_W-1:0]     opcode;
+    operand_t                dst;
+    logic [NUM_SRCS-1:0]     reuse;
+    logic [NUM_SRCS-1:0]     src_used;
+    operand_t [NUM_SRCS-1:0] src;
+    logic [DATA_W-1:0]       imm;
+    logic [PC_W-1:0]         target;
+    logic [CBAR_W-1:0]       barrier;
+    logic [3:0]              fault;
   } ibuf_entry_t;
 
   // Dispatch header on the four execution ports
   typedef struct packed {
-    logic [WARP_W-1:0]   warp;
-    logic [OPCODE_W-1:0] opcode;
-    logic [DATA_W-1:0]   imm;
-    logic                dst_en;
-    logic [REG_W-1:0]    dst;
+    logic [WARP_W-1:0]    warp;
+    logic [OPCODE_W-1:0]  opcode;
+    logic [DATA_W-1:0]    imm;
+    logic                 dst_en;
+    logic [REG_W-1:0]     dst;
     logic [NUM_LANES-1:0] mask;
-    logic [PC_W-1:0]     pc;
+    logic [PC_W-1:0]      pc;
   } disp_t;
 
   typedef logic [NUM_SRCS-1:0][NUM_LANES-1:0][DATA_W-1:0] operands_t;
@@ -299,23 +299,23 @@ package cws_pkg;
   } reg_release_t;
 
   // APB register map (byte addresses)
-  localparam logic [APB_ADDR_W-1:0] ADDR_ID           = 12'h000;
-  localparam logic [APB_ADDR_W-1:0] ADDR_CONFIG       = 12'h004;
-  localparam logic [APB_ADDR_W-1:0] ADDR_POLICY       = 12'h008;
-  localparam logic [APB_ADDR_W-1:0] ADDR_LAUNCH_PC    = 12'h010;
-  localparam logic [APB_ADDR_W-1:0] ADDR_LAUNCH_MASK  = 12'h014;
-  localparam logic [APB_ADDR_W-1:0] ADDR_LAUNCH_CFG   = 12'h018;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ID = 12'h000;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CONFIG = 12'h004;
+  localparam logic [APB_ADDR_W-1:0] ADDR_POLICY = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] ADDR_LAUNCH_PC = 12'h010;
+  localparam logic [APB_ADDR_W-1:0] ADDR_LAUNCH_MASK = 12'h014;
+  localparam logic [APB_ADDR_W-1:0] ADDR_LAUNCH_CFG = 12'h018;
   localparam logic [APB_ADDR_W-1:0] ADDR_LAUNCH_ALLOC = 12'h01C;
-  localparam logic [APB_ADDR_W-1:0] ADDR_LAUNCH_CMD   = 12'h020;
-  localparam logic [APB_ADDR_W-1:0] ADDR_LAUNCH_ERR   = 12'h024;
-  localparam logic [APB_ADDR_W-1:0] ADDR_WARP_STATUS  = 12'h028;
+  localparam logic [APB_ADDR_W-1:0] ADDR_LAUNCH_CMD = 12'h020;
+  localparam logic [APB_ADDR_W-1:0] ADDR_LAUNCH_ERR = 12'h024;
+  localparam logic [APB_ADDR_W-1:0] ADDR_WARP_STATUS = 12'h028;
   localparam logic [APB_ADDR_W-1:0] ADDR_FAULT_STATUS = 12'h030;
-  localparam logic [APB_ADDR_W-1:0] ADDR_FAULT_PC     = 12'h034;
-  localparam logic [APB_ADDR_W-1:0] ADDR_FAULT_COUNT  = 12'h038;
+  localparam logic [APB_ADDR_W-1:0] ADDR_FAULT_PC = 12'h034;
+  localparam logic [APB_ADDR_W-1:0] ADDR_FAULT_COUNT = 12'h038;
   localparam logic [APB_ADDR_W-1:0] ADDR_COUNTER_CTRL = 12'h040;
-  localparam logic [APB_ADDR_W-1:0] ADDR_CYCLE_COUNT  = 12'h044;
-  localparam logic [APB_ADDR_W-1:0] ADDR_ISSUE_COUNT  = 12'h048;
-  localparam logic [APB_ADDR_W-1:0] ADDR_STALL_BASE   = 12'h050;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CYCLE_COUNT = 12'h044;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ISSUE_COUNT = 12'h048;
+  localparam logic [APB_ADDR_W-1:0] ADDR_STALL_BASE = 12'h050;
   localparam logic [APB_DATA_W-1:0] BLOCK_ID = 32'h4357_5301;
 
 endpackage
