@@ -1,4 +1,4 @@
-# Checks of the synthesized netlist: equivalence with the RTL (make eqcheck)
+# Checks of the synthesized netlist: equivalence with the RTL (make equivalence)
 # and simulation of the netlist (make gatesim)
 
 GATE_DIR = $(or $(BUILD),build)/gate
@@ -38,9 +38,9 @@ $(GATE_DIR)/%/synth/$(GATE_TOP).v: $(GATE_SOURCES)
 	@$(MAKE) --no-print-directory synth SYNTH_SIZE=$* SYNTH_DIR=$(GATE_DIR)/$*/synth \
 	  SYNTH_STAGES=$(GATE_DIR)/$*/synth/stages
 
-.PHONY: eqcheck gatesim
+.PHONY: equivalence gatesim
 
-eqcheck: $(foreach size,$(EQCHECK_SIZES),$(GATE_DIR)/$(size)/synth/$(GATE_TOP).v)
+equivalence: $(foreach size,$(EQCHECK_SIZES),$(GATE_DIR)/$(size)/synth/$(GATE_TOP).v)
 	$(call need,$(SYNTHESIS) $(EQUIVALENCE))
 	@status=0; \
 	for size in $(EQCHECK_SIZES); do \
