@@ -82,7 +82,7 @@ missing file, a build error, or finding no test fails it. Build output goes to
 `build/`.
 
 `make synth` synthesizes and times the full size. `make pnr` lays out the
-whole block at the layout size, `make eqcheck` proves the synthesized
+whole block at the layout size, `make equivalence` proves the synthesized
 netlists equal to the RTL, and `make gatesim` runs the netlist in the
 simulator. These run outside CI. The tools, their versions and the step each one runs are
 listed in [tools/README.rst](tools/README.rst).
@@ -124,7 +124,7 @@ full size, selected by the define `CWS_SIZE_LAYOUT`. The formal proofs run at
 | Layout at 8 warps and 16 lanes, whole block: routed nets, router DRC | all routed, 0 violations | 398,817 of 398,817 routed, 0 violations | `make pnr` |
 | Layout setup slack, slow (WC) and fast (BC) corners | 0 or more | +194.6 ps and +842.5 ps | `make pnr` |
 | Layout hold slack, slow (WC) and fast (BC) corners | 0 or more | -49.5 ps and -63.1 ps (missed) | `make pnr` |
-| Synthesized netlists equal to the RTL, layout and full size | proved | both proved equivalent | `make eqcheck` |
+| Synthesized netlists equal to the RTL, layout and full size | proved | both proved equivalent | `make equivalence` |
 | Synthesized netlist runs a top-level test, and leaves reset from unknown state with every control output known | pass | both pass at the layout size | `make gatesim` |
 
 ## Known issues
