@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Proves one synthesized netlist equal to the RTL with eqcheck, called by make eqcheck
+# Proves one synthesized netlist equal to the RTL with eqcheck, called by make equivalence
 #
 # Arguments: the work folder, which holds synth/ (netlist and stages of the
 # same synthesis run). The reference goes to ref/ and the job file and logs
