@@ -109,5 +109,6 @@ if [ "$status" -ne 0 ]; then
   exit 1
 fi
 if [[ $wns =~ ^- ]]; then
-  echo "synth: setup timing is violated at the constrained clock"
+  echo "synth: FAILED, setup timing is violated at the constrained clock" >&2
+  exit 1
 fi
