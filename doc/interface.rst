@@ -51,8 +51,9 @@ whole block.
      - 16
 
 The top parameter ``DIVERGENCE`` selects the divergence build. ``DIV_STACK``
-(0, the default) is the stack build. ``DIV_BARRIER`` (1) is the barrier build,
-which is not built yet. Elaborating it stops with a message.
+(0, the default) is the stack build. ``DIV_BARRIER`` (1) is the barrier build.
+The two builds differ only in the divergence rules and in when a warp
+arrives at its CTA barrier.
 
 Widths below are given at full size. ``WARP_W`` is ``$clog2(NUM_WARPS)``
 (4), ``REG_W`` and ``OPCODE_W`` are 8, ``PC_W`` and ``DATA_W`` are 32, and
@@ -453,8 +454,9 @@ Front-end events
      - Launch pc
      - 0
    * - ``EVT_RESUME`` 1
-     - A BRA, SSY, SYNC or an EXIT that leaves live threads was resolved, or
-       a CTA barrier released the warp.
+     - A control micro-op other than BAR was resolved and the warp goes on
+       (in the barrier build, with the next group), or a CTA barrier
+       released the warp.
      - Next fetch pc
      - 0
    * - ``EVT_EXIT`` 2
@@ -608,25 +610,209 @@ warp gets a FAULT event with the micro-op's pc and drains.
 At every cycle the active threads, together with the stacked threads ANDed
 with the live mask, equal the live threads.
 
-Divergence in the barrier build (not built yet)
------------------------------------------------
+Divergence in the barrier build
+-------------------------------
 
-The barrier build keeps 16 convergence barriers per warp and a pc per thread,
-and runs one thread group at a time. These rules are fixed for it, but none of
-them is built or tested yet:
+The barrier build gives every thread its own pc and runs one thread group of
+a warp at a time. A group is a set of threads at one pc. The group's threads
+are the warp's active mask, every micro-op issues with that mask, and the
+front end fetches at the group's pc. When the group cannot go on as one (it
+diverges, waits at a barrier, exits or yields), the block elects the next
+group from the threads that are ready and sends its pc as a RESUME event.
+Reconvergence is explicit: software marks a region with BSSY ``n``, which
+records the threads that enter it in convergence barrier ``n``, and BSYNC
+``n`` at the region's end, where those threads wait for each other.
 
-* The next thread group starts at the first ready thread after the previously
-  elected thread (the thread whose number started the previous group), in
-  thread order, wrapping around. The elected thread's number is stored per
-  warp.
-* Paths that can be live together must use different convergence barrier
-  numbers. A BSSY ``n`` while barrier ``n`` has live members outside the
-  active group is a precise fault with ``FAULT_BARRIER_CLASH``.
-* A warp with no runnable thread outside a CTA barrier faults with
-  ``FAULT_DEADLOCK``.
-* A group yields after 64 issue slots. A yielding group is elected again only
-  when no thread at another pc is ready, so a spin lock held by another group
-  always makes progress.
+Warp state
+~~~~~~~~~~
+
+Each warp holds a live mask, and for every thread a pc and one of five
+states.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Thread state
+     - Meaning
+   * - active
+     - In the running group
+   * - ready
+     - Can run, waits to be elected, at its own pc
+   * - parked at ``n``
+     - Waits at BSYNC ``n`` for the other members of barrier ``n``
+   * - waiting at the CTA barrier
+     - Executed BAR, waits for its warp's CTA barrier
+   * - exited
+     - Executed EXIT, or was not in the launch mask (not live)
+
+At every cycle the active, ready, parked and CTA-waiting threads are disjoint
+and together equal the live threads. A thread's pc is kept only while it is
+not active. An active thread is at the group's pc, which is the pc of the
+micro-op the group issues next.
+
+Each warp also holds 16 convergence barriers, each a valid bit and a thread
+mask, the elected thread (the thread whose number started the running group)
+and a slot count (micro-ops issued since the group was elected, counting up
+to 64).
+
+A launch makes every thread of the launch mask active and every other thread
+exited, clears every barrier's valid bit and the slot count, and makes the
+lowest-numbered thread of the launch mask the elected thread (thread 0 for an
+empty mask).
+
+Control micro-ops
+~~~~~~~~~~~~~~~~~
+
+In the table A is the active mask, P the micro-op's pc and T the taken lanes,
+as in the stack build (lane ``i`` is taken when it is active and source 0 of
+lane ``i`` is non-zero, every active lane for ``src_en[0]`` = 0, none for
+source R255). "Continues" means the group stays as it is and the warp gets
+RESUME at the given pc. "Regroup" means the group ends and the next group is
+elected as described below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Micro-op
+     - Effect
+   * - BRA, T equal to A (uniform taken or unconditional)
+     - Continues at ``target``
+   * - BRA, T empty (uniform not taken)
+     - Continues at P + 1
+   * - BRA, divergent
+     - Threads of T become ready at ``target``, threads of A & ~T ready at
+       P + 1. Regroup. This holds for forward and backward branches alike.
+   * - BSSY ``n``
+     - Barrier ``n`` becomes valid with mask A. Continues at P + 1.
+   * - BSYNC ``n``
+     - The threads of A are parked at ``n`` with pc P + 1. Regroup.
+   * - BAR
+     - The threads of A wait at the CTA barrier with pc P + 1. Regroup.
+   * - EXIT
+     - The threads of A exit and leave the live mask. With no live thread
+       left the warp sends EXIT and drains. Otherwise regroup.
+
+The ``barrier`` field of the micro-op names ``n``. BSSY and BSYNC ignore the
+branch condition. SSY and SYNC do not exist in this build and fault at issue
+with ``FAULT_BAD_CTRL``, as BSSY and BSYNC do in the stack build.
+
+Paths that can be live together must use different barrier numbers. A BSSY
+``n`` while barrier ``n`` is valid and has a live member outside A faults
+with ``FAULT_BARRIER_CLASH`` and changes nothing. A BSSY on a valid barrier
+whose live members are all in A (a loop that enters the region again) simply
+sets the new mask.
+
+Rotation
+~~~~~~~~
+
+Every issued micro-op of the warp adds one to its slot count. When the count
+has reached 64 at the resolution of a control micro-op (the count includes
+that micro-op), the group yields at that micro-op if it would otherwise
+continue: a BRA that is not divergent, or a BSSY that does not fault, first
+takes its effect, then every active thread becomes ready at the pc at which
+the group would have continued (the yield pc), and the warp regroups. A
+micro-op that regroups anyway does not yield. The slot count restarts at 0
+whenever a group is elected, and it does not change while a group continues.
+
+Regroup
+~~~~~~~
+
+A regroup runs three steps on the warp.
+
+1. Release. Every barrier ``n`` at which some thread is parked is checked.
+   It releases when it is not valid, or when every live member of its mask
+   is parked at ``n``. A release makes every thread parked at ``n`` ready,
+   at its own pc (its BSYNC's pc + 1), and clears the valid bit of ``n``.
+   An exited member no longer counts, so an EXIT can complete a barrier.
+   A release makes no thread parked, so one pass over the barriers is enough.
+2. CTA arrival. If no thread is ready and every live thread waits at the CTA
+   barrier, the warp arrives at its CTA barrier. Its waiting threads are made
+   ready at their own pcs, the next group is elected from them at once as in
+   step 3, and the warp waits. When the CTA barrier releases, the warp gets
+   RESUME with that group's pc. If no thread is ready and the warp does not
+   arrive, the warp faults with ``FAULT_DEADLOCK`` at P.
+3. Election. The candidates are the ready threads. After a yield, if some
+   ready thread has a pc other than the yield pc, the candidates are only
+   the ready threads at other pcs. The elected thread is the first candidate
+   after the previously elected thread in thread order, wrapping around, so
+   the previously elected thread itself comes last. The new group is every
+   ready thread at the elected thread's pc, and the warp gets RESUME at that
+   pc. The elected thread is stored for the next election, and the slot
+   count restarts.
+
+A group reaches a BAR in part or in whole. The threads that reach it wait,
+and the warp goes on with other ready threads until none is left. Threads
+that reach different BAR micro-ops all wait for the same CTA barrier.
+
+A yielding group is elected again only when no thread at another pc is
+ready, so a spin lock held by another group always makes progress. Because
+the election starts after the previously elected thread, a ready thread at
+another pc is elected within ``NUM_LANES`` - 1 yields of spinning groups,
+each of at most 64 issue slots and one control micro-op.
+
+Example
+~~~~~~~
+
+A warp of 8 threads runs this code, with R1 non-zero in threads 0 to 3.
+
+.. code-block:: none
+
+   10  BSSY   B0
+   11  BRA    R1, 14
+   12  (else path)
+   13  BRA    15          (unconditional)
+   14  (then path)
+   15  BSYNC  B0
+   16  (after the region)
+
+The launch at pc 10 makes threads 0 to 7 active with thread 0 elected. BSSY
+sets B0 to 0xFF and the warp resumes at 11. The BRA diverges: threads 0 to 3
+become ready at 14 and threads 4 to 7 at 12. The first ready thread after
+thread 0 is thread 1, so threads 0 to 3 run at 14 with thread 1 elected. At
+15 they park at B0, which still waits for threads 4 to 7. The first ready
+thread after thread 1 is thread 4, so threads 4 to 7 run at 12, branch
+uniformly to 15 and park. Now B0 releases all 8 threads at 16, and the
+first ready thread after thread 4 is thread 5, so the whole warp runs on at
+16 with thread 5 elected. The issue trace shows (10, 0xFF), (11, 0xFF),
+(14, 0x0F), (15, 0x0F), (12, 0xF0), (13, 0xF0), (15, 0xF0), (16, 0xFF).
+
+Faults
+~~~~~~
+
+Control faults are precise. The faulting micro-op changes no state, and the
+warp gets a FAULT event with the micro-op's pc and drains.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Cause
+   * - BSSY on a valid barrier with a live member outside the group
+     - ``FAULT_BARRIER_CLASH``
+   * - A regroup that finds no ready thread while the warp does not arrive
+       at its CTA barrier
+     - ``FAULT_DEADLOCK``, with the pc of the micro-op that ended the group
+
+For example, threads 0 to 3 park at BSYNC B0 while threads 4 to 7, members
+of B0 too, park at BSYNC B1 whose members include threads 0 to 3. Neither
+barrier can release, and the warp faults with ``FAULT_DEADLOCK``. A warp
+whose threads all wait at BSYNC or BAR with at least one at BSYNC faults the
+same way, because it can never arrive at its CTA barrier.
+
+Meeting on one warp
+~~~~~~~~~~~~~~~~~~~
+
+A regroup runs over a few cycles and handles one warp at a time. Control
+micro-ops of other warps wait in their collectors until it ends, and the
+front end sees only the later RESUME. A regroup cannot meet a launch of its
+own warp, because the warp is active and the launch is refused as busy. It
+cannot meet a fault at issue of its own warp, because the control micro-op is
+the warp's youngest and nothing else of the warp is in its buffer. A CTA
+release never finds the warp in a regroup, because a warp arrives only at the
+end of its regroup. A fault of another warp, a launch of another warp and a
+CTA release of other warps in the cycle of a regroup's answer each take
+effect, and their events are sent one per cycle. A reset ends every regroup
+and clears every warp's state, barriers included.
 
 CTA barrier
 -----------
@@ -634,9 +820,12 @@ CTA barrier
 A launch assigns the warp to a CTA (id 0 to ``NUM_WARPS`` - 1) and gives the
 CTA's warp count. The first launch into an inactive CTA opens it with
 expected = the warp count, and the CTA closes when as many warps as expected
-have exited. A warp arrives when it executes BAR (in the stack build, on any
-of its paths). The barrier releases when arrived = expected - exited and
-arrived > 0, and every waiting warp then gets RESUME at pc + 1. Because the
+have exited. In the stack build a warp arrives when it executes BAR, on any
+of its paths. In the barrier build a warp arrives when every live thread
+waits at a BAR, reached by one group or by several at different times. The
+barrier releases when arrived = expected - exited and arrived > 0, and every
+waiting warp then gets RESUME, at pc + 1 of its BAR in the stack build and at
+the pc of the group elected at its arrival in the barrier build. Because the
 expected count includes warps not yet launched, a barrier cannot release
 before the whole CTA has been launched. A warp that faults counts as exited
 from its CTA once it has drained, and the barrier is evaluated again then, so
