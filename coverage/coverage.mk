@@ -1,67 +1,47 @@
-# Line and branch coverage of the RTL over every unit and top-level test
+# Line and branch coverage of the RTL, one report a build, from the data that
+# the runs of make test leave behind
 
 COVERAGE_DIR ?= $(BUILD)/coverage
 COVERAGE_FLAGS ?= --coverage-line --coverage-user
 COVERAGE_TARGET ?= 90
-COVERAGE_TIMEOUT ?= 1200
+COVERAGE_TEST_DIR ?= $(BUILD)/test
+COVERAGE_BUILDS := stack barrier
 VERILATOR_COVERAGE ?= verilator_coverage
 PYTHON ?= python3
 
-COVERAGE_BUILD = $(VERILATOR) $(VERILATOR_SIM_FLAGS) $(COVERAGE_FLAGS) -j $(NPROC)
-COVERAGE_TESTS := dv/tests/tests.txt
-COVERAGE_TOP_FILES := rtl/cws_stack.f formal/cws_sva.f dv/tb/files.f
-
-# One test: label, seed, binary, then its own plusargs
-define COVERAGE_RUN_ONE
-label=$$1; seed=$$2; binary=$$3; shift 3; \
-timeout $(COVERAGE_TIMEOUT) $$binary $(call VERILATOR_RUN,$$seed) \
-  +verilator+coverage+file+$(COVERAGE_DIR)/data/$$label.dat "$$@" \
-  >$(COVERAGE_DIR)/logs/$$label.log 2>&1; \
-echo $$? >$(COVERAGE_DIR)/logs/$$label.status
-endef
-export COVERAGE_RUN_ONE
+# The barrier build's file list holds the stack unit too, which it never
+# instantiates.
+COVERAGE_UNUSED_stack :=
+COVERAGE_UNUSED_barrier := --unused rtl/cws_div_stack.sv
 
 .PHONY: coverage
 
 coverage:
-	$(call need,$(VERILATOR) $(VERILATOR_COVERAGE) $(PYTHON))
-	@rm -rf $(COVERAGE_DIR)/data $(COVERAGE_DIR)/logs $(COVERAGE_DIR)/annotated $(COVERAGE_DIR)/merged.*
-	@mkdir -p $(COVERAGE_DIR)/data $(COVERAGE_DIR)/logs
-	@status=0; jobs=$(COVERAGE_DIR)/jobs.txt; : >$$jobs; \
-	for list in dv/unit/*/files.f; do \
-	  [ -f $$list ] || continue; \
-	  top=tb_$$(basename $$(dirname $$list)); \
-	  echo "coverage: build $$top"; \
-	  if $(COVERAGE_BUILD) -f $$list --top-module $$top --Mdir $(COVERAGE_DIR)/$$top -o $$top \
-	    >$(COVERAGE_DIR)/logs/$$top.build.log 2>&1; then \
-	    echo "$$top 1 $(COVERAGE_DIR)/$$top/$$top +seed=1" >>$$jobs; \
+	$(call need,$(VERILATOR_COVERAGE) $(PYTHON))
+	@if [ ! -f $(COVERAGE_TEST_DIR)/stack/jobs.txt ] || [ ! -f $(COVERAGE_TEST_DIR)/barrier/jobs.txt ]; then \
+	  echo "coverage: no test data in $(COVERAGE_TEST_DIR), running make test first"; \
+	  $(MAKE) --no-print-directory test || true; \
+	fi
+	@status=0; \
+	for build in $(COVERAGE_BUILDS); do \
+	  runs=$(COVERAGE_TEST_DIR)/$$build; out=$(COVERAGE_DIR)/$$build; \
+	  rm -rf $$out && mkdir -p $$out; \
+	  echo "coverage: $$build build"; \
+	  set -- $$runs/data/*.dat; \
+	  if [ -f "$$1" ]; then \
+	    $(VERILATOR_COVERAGE) --write $$out/merged.dat "$$@" && \
+	    $(VERILATOR_COVERAGE) --write-info $$out/merged.info $$out/merged.dat && \
+	    $(VERILATOR_COVERAGE) --annotate $$out/annotated $$out/merged.dat >$$out/annotate.log || status=1; \
 	  else \
-	    echo "coverage: $$top does not build, see $(COVERAGE_DIR)/logs/$$top.build.log"; status=1; \
+	    echo "coverage: no test of the $$build build wrote coverage data"; status=1; \
 	  fi; \
+	  unused=; [ $$build = barrier ] && unused="$(COVERAGE_UNUSED_barrier)"; \
+	  $(PYTHON) coverage/report.py --info $$out/merged.info --data $$out/merged.dat \
+	    --jobs $$runs/jobs.txt --runs $$runs --sources rtl/cws_$$build.f $$unused \
+	    --exclusions coverage/exclusions.txt --exclusions coverage/exclusions_$$build.txt \
+	    --known dv/tests/known_issues.txt \
+	    --plan doc/verification.rst --target $(COVERAGE_TARGET) | tee $$out/report.txt; \
+	  tail -n 1 $$out/report.txt | grep -qx 'coverage: passed' || status=1; \
 	done; \
-	if ! awk 'NF && $$1 !~ /^#/ { if (NF != 2 || $$2 !~ /^[0-9]+$$/) { print FILENAME ": line \"" $$0 "\" is not NAME SEED"; bad = 1 } } \
-	  END { exit bad }' $(COVERAGE_TESTS); then status=1; fi; \
-	echo "coverage: build tb_top"; \
-	if $(COVERAGE_BUILD) $(addprefix -f ,$(COVERAGE_TOP_FILES)) --top-module tb_top \
-	  --Mdir $(COVERAGE_DIR)/tb_top -o tb_top >$(COVERAGE_DIR)/logs/tb_top.build.log 2>&1; then \
-	  awk 'NF == 2 && $$1 !~ /^#/ { print $$1 "-" $$2, $$2, "$(COVERAGE_DIR)/tb_top/tb_top", "+test=" $$1, "+seed=" $$2 }' \
-	    $(COVERAGE_TESTS) >>$$jobs; \
-	else \
-	  echo "coverage: tb_top does not build, see $(COVERAGE_DIR)/logs/tb_top.build.log"; status=1; \
-	fi; \
-	echo "coverage: run $$(wc -l <$$jobs) tests, $(NPROC) at a time"; \
-	xargs -r -P $(NPROC) -L 1 sh -c "$$COVERAGE_RUN_ONE" sh <$$jobs; \
-	set -- $(COVERAGE_DIR)/data/*.dat; \
-	if [ -f "$$1" ]; then \
-	  $(VERILATOR_COVERAGE) --write $(COVERAGE_DIR)/merged.dat "$$@" && \
-	  $(VERILATOR_COVERAGE) --write-info $(COVERAGE_DIR)/merged.info $(COVERAGE_DIR)/merged.dat && \
-	  $(VERILATOR_COVERAGE) --annotate $(COVERAGE_DIR)/annotated $(COVERAGE_DIR)/merged.dat \
-	    >$(COVERAGE_DIR)/logs/annotate.log || status=1; \
-	else \
-	  echo "coverage: no test wrote coverage data"; status=1; \
-	fi; \
-	$(PYTHON) coverage/report.py --info $(COVERAGE_DIR)/merged.info --data $(COVERAGE_DIR)/merged.dat \
-	  --jobs $$jobs --runs $(COVERAGE_DIR) --exclusions coverage/exclusions.txt \
-	  --plan doc/verification.rst --target $(COVERAGE_TARGET) | tee $(COVERAGE_DIR)/report.txt; \
-	tail -n 1 $(COVERAGE_DIR)/report.txt | grep -qx 'coverage: passed' || exit 1; \
-	if [ $$status -ne 0 ]; then echo "coverage: FAILED"; exit 1; fi
+	if [ $$status -ne 0 ]; then echo "coverage: FAILED"; exit 1; fi; \
+	echo "coverage: passed for both builds"

@@ -18,7 +18,7 @@ def read_text(path):
 
 
 # Runs
-def check_runs(jobs_path, run_dir):
+def check_runs(jobs_path, run_dir, known):
     failures = []
     data_files = []
     for number, line in enumerate(read_text(jobs_path), 1):
@@ -30,7 +30,9 @@ def check_runs(jobs_path, run_dir):
         status_file = os.path.join(run_dir, "logs", label + ".status")
         data = os.path.join(run_dir, "data", label + ".dat")
         status = read_text(status_file)[0].strip() if os.path.isfile(status_file) else "no status"
-        if status != "0":
+        if status != "0" and label.rsplit("-", 1)[0] in known:
+            print(f"coverage: {label} failed as a listed known issue, its data still counts")
+        elif status != "0":
             verdict = f"exit {status}" if status.isdigit() else status
             failures.append(f"{label}: {verdict}, see {log}")
         elif any(re.search(r"(^|\] )%(Error|Fatal)", text) for text in read_text(log)):
@@ -195,9 +197,11 @@ def main():
     parser.add_argument("--data", required=True)
     parser.add_argument("--jobs", required=True)
     parser.add_argument("--runs", required=True)
-    parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--exclusions", required=True, action="append")
     parser.add_argument("--plan", required=True)
-    parser.add_argument("--rtl", default="rtl")
+    parser.add_argument("--sources", required=True, help="file list of the build's RTL")
+    parser.add_argument("--unused", action="append", default=[], help="RTL file of the list that the build does not instantiate")
+    parser.add_argument("--known", help="known issues, one NAME REASON a line")
     parser.add_argument("--target", type=float, default=90.0)
     args = parser.parse_args()
     root = os.getcwd()
@@ -205,21 +209,24 @@ def main():
     notes = []
 
     try:
-        failures, _ = check_runs(args.jobs, args.runs)
+        known = set()
+        if args.known and os.path.isfile(args.known):
+            known = {line.split()[0] for line in read_text(args.known) if line.strip() and not line.startswith("#")}
+        failures, _ = check_runs(args.jobs, args.runs, known)
         problems += failures
         info = read_info(args.info, root)
         points = read_points(args.data)
         arms = read_branches(points, root)
-        rules = read_exclusions(args.exclusions)
+        rules = [rule for path in args.exclusions for rule in read_exclusions(path)]
+        sources = sorted(
+            line.strip() for line in read_text(args.sources)
+            if line.strip().startswith("rtl/") and line.strip().endswith(".sv") and line.strip() not in args.unused
+        )
     except (OSError, ParseError) as error:
         print(f"coverage: {error}")
         print("coverage: FAILED")
         return 1
 
-    # RTL files only
-    sources = sorted(
-        os.path.join(args.rtl, name) for name in os.listdir(args.rtl) if name.endswith(".sv")
-    )
     rows = []
     missed = []
     totals = [0, 0, 0, 0]
