@@ -6,34 +6,31 @@ BUILD ?= build
 NPROC := $(shell nproc)
 TOP := cws_top
 
-# Builds: defines and file lists. The stack build is checked at the full,
-# layout and proof sizes, and as synthesis reads it, with the ASAP7 macros.
+# Builds: defines and file lists. Each build is checked at the full, layout
+# and proof sizes, and as synthesis reads it, with the ASAP7 macros.
 DEFINES_full :=
 DEFINES_layout := +define+CWS_SIZE_LAYOUT
 DEFINES_proof := +define+CWS_SIZE_PROOF
 DEFINES_full_macros := +define+CWS_ASAP7_MACROS
 DEFINES_layout_macros := +define+CWS_SIZE_LAYOUT +define+CWS_ASAP7_MACROS
-STACK_FILES := rtl/cws_stack.f
-MACRO_FILES := rtl/cws_macros.f rtl/cws_stack.f
-FILES_full := $(STACK_FILES)
-FILES_layout := $(STACK_FILES)
-FILES_proof := $(STACK_FILES)
-FILES_full_macros := $(MACRO_FILES)
-FILES_layout_macros := $(MACRO_FILES)
+MACRO_LIST := rtl/cws_macros.f
 LABEL_full := full size
 LABEL_layout := layout size
 LABEL_proof := proof size
 LABEL_full_macros := full size with the ASAP7 macros
 LABEL_layout_macros := layout size with the ASAP7 macros
-LINT_BUILDS := full layout proof
-ELAB_BUILDS := full full_macros layout_macros
+LINT_SIZES := full layout proof
+ELAB_SIZES := full full_macros layout_macros
 
-# The barrier build is not available yet. Its file list turns its checks on.
-BARRIER_FILES := rtl/cws_barrier.f
-BARRIER_MISSING = the barrier build is not available yet ($(BARRIER_FILES) does not exist)
-# slang takes an enum parameter only by its name.
-BARRIER_PARAM := -GDIVERGENCE=1
-BARRIER_PARAM_SLANG := -GDIVERGENCE=cws_pkg::DIV_BARRIER
+# The two divergence builds. slang takes an enum parameter only by its name.
+DIV_BUILDS := stack barrier
+FILES_stack := rtl/cws_stack.f
+FILES_barrier := rtl/cws_barrier.f
+PARAM_stack :=
+PARAM_barrier := -GDIVERGENCE=1
+PARAM_SLANG_stack :=
+PARAM_SLANG_barrier := -GDIVERGENCE=cws_pkg::DIV_BARRIER
+files_of = $(if $(findstring macros,$(2)),$(MACRO_LIST)) $(FILES_$(1))
 
 # Lint waivers, one a line, each with its reason
 define VERILATOR_WAIVERS
@@ -83,39 +80,26 @@ lint:
 	@mkdir -p $(BUILD)/lint
 	@printf '%s\n' "$$VERILATOR_WAIVERS" >$(WAIVER_FILE)
 	@status=0; \
-	$(foreach build,$(LINT_BUILDS), \
-	  echo "lint: stack build, $(LABEL_$(build))"; \
-	  $(call verilator_lint,$(DEFINES_$(build)),$(FILES_$(build))) || status=1; \
-	  $(call slang_lint,$(DEFINES_$(build)),$(FILES_$(build))) || status=1;) \
-	if [ -f $(BARRIER_FILES) ]; then \
-	  echo "lint: barrier build, full size"; \
-	  $(call verilator_lint,$(BARRIER_PARAM),$(BARRIER_FILES)) || status=1; \
-	  $(call slang_lint,$(BARRIER_PARAM_SLANG),$(BARRIER_FILES)) || status=1; \
-	else \
-	  echo "lint: $(BARRIER_MISSING), so it was not linted"; \
-	fi; \
+	$(foreach build,$(DIV_BUILDS),$(foreach size,$(LINT_SIZES), \
+	  echo "lint: $(build) build, $(LABEL_$(size))"; \
+	  $(call verilator_lint,$(DEFINES_$(size)) $(PARAM_$(build)),$(FILES_$(build))) || status=1; \
+	  $(call slang_lint,$(DEFINES_$(size)) $(PARAM_SLANG_$(build)),$(FILES_$(build))) || status=1;)) \
 	if [ $$status -ne 0 ]; then echo "lint: FAILED"; exit 1; fi; \
 	echo "lint: passed"
 
 elab:
 	$(call need,$(TOOLS_ELAB))
 	@status=0; \
-	$(foreach build,$(ELAB_BUILDS), \
-	  echo "elab: stack build, $(LABEL_$(build))"; \
-	  $(call SYNTH_LINT,$(TOP),$(FILES_$(build)),$(DEFINES_$(build))) || status=1;) \
-	if [ -f $(BARRIER_FILES) ]; then \
-	  echo "elab: barrier build, full size"; \
-	  $(call SYNTH_LINT,$(TOP),$(BARRIER_FILES),$(BARRIER_PARAM)) || status=1; \
-	else \
-	  echo "elab: $(BARRIER_MISSING), so it was not checked"; \
-	fi; \
+	$(foreach build,$(DIV_BUILDS),$(foreach size,$(ELAB_SIZES), \
+	  echo "elab: $(build) build, $(LABEL_$(size))"; \
+	  $(call SYNTH_LINT,$(TOP),$(call files_of,$(build),$(size)),$(DEFINES_$(size)) $(PARAM_$(build))) || status=1;)) \
 	if [ $$status -ne 0 ]; then echo "elab: FAILED"; exit 1; fi; \
 	echo "elab: passed"
 
 test:
 	$(call need,$(TOOLS_TEST))
 	@BUILD_DIR=$(BUILD)/test JOBS=$(NPROC) \
-	  VERILATOR_BUILD='$(VERILATOR) $(VERILATOR_SIM_FLAGS) -j $(NPROC)' \
+	  VERILATOR_BUILD='$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(COVERAGE_FLAGS) -j $(NPROC)' \
 	  VERILATOR_RUN='$(call VERILATOR_RUN,{seed})' \
 	  SIM_TEST='$(call SIM_TEST,{files},{top},{seed})' \
 	  dv/run_tests.sh
