@@ -14,8 +14,9 @@ count=${1:-30}
 unit_cap=${UNIT_CAP:-3}
 stream_key=cuyuni-ws-mutants
 
+# UNITS names the files of a later draw that adds rows for new units only
 units=()
-for file in rtl/cws_*.sv; do
+for file in ${UNITS:-rtl/cws_*.sv}; do
   case $file in
     rtl/cws_pkg.sv | rtl/cws_top.sv) ;;
     *) units+=("$file") ;;

@@ -11,7 +11,8 @@ cd "$(dirname "$0")/.."
 : "${SIM_TEST:?set by make mutants}"
 table=${MUTANT_TABLE:-mutants/mutants.tsv}
 waivers=mutants/waivers.txt
-tests_file=dv/tests/tests.txt
+stack_tests=dv/tests/tests.txt
+barrier_tests=dv/tests/tests_barrier.txt
 out=${BUILD_DIR:-build/mutants}
 limit=${MUTANT_TIMEOUT:-300}
 seed=1
@@ -44,7 +45,7 @@ fi
 # One mutant: prints its verdict
 run_one() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
-  local dir=$out/$id log=$out/$id/run.log found top list code
+  local dir=$out/$id log=$out/$id/run.log found top list code defines= build
 
   rm -rf "$dir"
   mkdir -p "$dir"
@@ -73,18 +74,25 @@ run_one() {
       sed -E "s#(^|[+ ])rtl/#\1$dir/rtl/#" "dv/unit/${test#tb_}/files.f" >"$list"
       ;;
     *)
+      # A top-level test runs in the stack build, or in the barrier build
+      # when only the barrier build lists it
       top=tb_top
-      if [[ ! -f $tests_file ]] || ! grep -qE "^$test([[:space:]]|$)" "$tests_file"; then
-        echo "not run: $test is not listed in $tests_file"
+      if [[ -f $stack_tests ]] && grep -qE "^$test([[:space:]]|$)" "$stack_tests"; then
+        build=stack
+      elif [[ -f $barrier_tests ]] && grep -qE "^$test([[:space:]]|$)" "$barrier_tests"; then
+        build=barrier
+        defines=+define+CWS_DIV_BARRIER
+      else
+        echo "not run: $test is listed in neither $stack_tests nor $barrier_tests"
         return
       fi
-      sed -E "s#(^|[+ ])rtl/#\1$dir/rtl/#" rtl/cws_stack.f >"$dir/stack.f"
-      printf -- '-f %s\n' "$dir/stack.f" dv/tb/files.f >"$list"
+      sed -E "s#(^|[+ ])rtl/#\1$dir/rtl/#" "rtl/cws_$build.f" >"$dir/$build.f"
+      printf -- '-f %s\n' "$dir/$build.f" dv/tb/files.f >"$list"
       ;;
   esac
 
-  echo "$(fill "$list" "$top") +test=$test +seed=$seed" >"$log"
-  timeout "$limit" $(fill "$list" "$top") "+test=$test" "+seed=$seed" >>"$log" 2>&1
+  echo "$(fill "$list" "$top") $defines +test=$test +seed=$seed" >"$log"
+  timeout "$limit" $(fill "$list" "$top") $defines "+test=$test" "+seed=$seed" >>"$log" 2>&1
   code=$?
 
   # The testbench prints PASS or FAIL once it has run, so a run without
