@@ -412,7 +412,8 @@ warp, with three exceptions:
 * a warp's LSU micro-ops are dispatched in program order,
 * a control micro-op is dispatched only after every older micro-op of its warp,
 * a BAR is dispatched only after every LSU micro-op of its warp has returned
-  its result.
+  its result, and in the barrier build an EXIT too, because an EXIT can
+  complete its warp's arrival at the CTA barrier.
 
 Execution units must share the block's reset and must never return a result
 for a dispatch made before a reset, because the block cannot tell such a
@@ -454,9 +455,10 @@ Front-end events
      - Launch pc
      - 0
    * - ``EVT_RESUME`` 1
-     - A control micro-op other than BAR was resolved and the warp goes on
-       (in the barrier build, with the next group), or a CTA barrier
-       released the warp.
+     - A control micro-op was resolved and the warp goes on (in the stack
+       build any but BAR, in the barrier build also a BAR after which other
+       threads go on, with the next group), or a CTA barrier released the
+       warp.
      - Next fetch pc
      - 0
    * - ``EVT_EXIT`` 2
@@ -646,8 +648,9 @@ states.
      - Executed EXIT, or was not in the launch mask (not live)
 
 At every cycle the active, ready, parked and CTA-waiting threads are disjoint
-and together equal the live threads. A thread's pc is kept only while it is
-not active. An active thread is at the group's pc, which is the pc of the
+and together equal the live threads. A control micro-op changes the states
+of its warp all at once, when its answer is sent. A thread's pc is kept only
+while it is not active. An active thread is at the group's pc, which is the pc of the
 micro-op the group issues next.
 
 Each warp also holds 16 convergence barriers, each a valid bit and a thread
@@ -658,7 +661,8 @@ to 64).
 A launch makes every thread of the launch mask active and every other thread
 exited, clears every barrier's valid bit and the slot count, and makes the
 lowest-numbered thread of the launch mask the elected thread (thread 0 for an
-empty mask).
+empty mask). A warp with no live thread, which only a launch with an empty
+mask gives, sends EXIT at its first control micro-op, whatever its opcode.
 
 Control micro-ops
 ~~~~~~~~~~~~~~~~~
@@ -700,7 +704,16 @@ Paths that can be live together must use different barrier numbers. A BSSY
 ``n`` while barrier ``n`` is valid and has a live member outside A faults
 with ``FAULT_BARRIER_CLASH`` and changes nothing. A BSSY on a valid barrier
 whose live members are all in A (a loop that enters the region again) simply
-sets the new mask.
+sets the new mask. Note that this holds only when every live member enters
+again: a loop that some members leave before the next BSSY faults. Nested
+regions must use different numbers even when all members are active, because
+the inner BSYNC would clear the outer barrier.
+
+Groups reach the code after a divergent loop one after another. A region
+there that one group can still be inside when the next group enters it (for
+example a region after a lock hand-off, entered by the old holder after it
+passed the lock) faults with ``FAULT_BARRIER_CLASH``. Software closes such a
+region before it passes the lock, or uses one barrier number per group.
 
 Rotation
 ~~~~~~~~
@@ -712,7 +725,7 @@ continue: a BRA that is not divergent, or a BSSY that does not fault, first
 takes its effect, then every active thread becomes ready at the pc at which
 the group would have continued (the yield pc), and the warp regroups. A
 micro-op that regroups anyway does not yield. The slot count restarts at 0
-whenever a group is elected, and it does not change while a group continues.
+whenever a group is elected, and it is not reset while a group continues.
 
 Regroup
 ~~~~~~~
@@ -741,14 +754,21 @@ A regroup runs three steps on the warp.
    count restarts.
 
 A group reaches a BAR in part or in whole. The threads that reach it wait,
-and the warp goes on with other ready threads until none is left. Threads
+and the warp goes on with other ready threads (a RESUME at the next group's
+pc) until none is left. Threads
 that reach different BAR micro-ops all wait for the same CTA barrier.
 
 A yielding group is elected again only when no thread at another pc is
-ready, so a spin lock held by another group always makes progress. Because
-the election starts after the previously elected thread, a ready thread at
-another pc is elected within ``NUM_LANES`` - 1 yields of spinning groups,
-each of at most 64 issue slots and one control micro-op.
+ready, so a spin lock whose holder is ready always makes progress. Because
+the election starts after the previously elected thread and never passes a
+candidate, a ready thread at another pc is elected within ``NUM_LANES`` - 1
+elections. A group runs at least 64 issue slots before it yields, and at
+most 63 + L, where L is the longest run of micro-ops up to and including a
+control micro-op. A holder that parks at a BSYNC before it releases the
+lock, while the other members of that barrier spin on the lock, never runs
+again. The warp then spins without end and no fault is raised, because the
+block cannot tell this from a long wait, so software places no BSYNC between
+a lock's acquire and its release.
 
 Example
 ~~~~~~~
