@@ -10,7 +10,9 @@
 
 module cws_dispatch
   import cws_pkg::*;
-(
+#(
+    parameter div_build_e DIVERGENCE = DIV_STACK
+) (
     input  logic                                               i_clk,
     input  logic                                               i_rst_n,
     input  logic      [NUM_COLLECTORS-1:0]                     i_coll_busy,
@@ -68,6 +70,13 @@ module cws_dispatch
   // A warp at the counter limit holds its next LSU micro-op in the collector.
   localparam int LSU_OUT_W = 6;
   localparam logic [LSU_OUT_W-1:0] LSU_OUT_MAX = '1;
+
+  // Control micro-ops that can complete a CTA arrival
+  // In the barrier build an EXIT can leave every remaining thread waiting at
+  // a BAR, so it waits for the warp's stores like a BAR does.
+  function automatic logic waits_for_lsu(logic [OPCODE_W-1:0] opcode);
+    return (opcode == CTRL_BAR) || ((DIVERGENCE == DIV_BARRIER) && (opcode == CTRL_EXIT));
+  endfunction
 
   // Port registers
   logic                                          alu_valid_r;
@@ -216,7 +225,7 @@ module cws_dispatch
       end else if (is_ctrl[c]) begin
         rule_ok[c] = ctrl_free
             && !other_same_warp[c]
-            && ((i_coll_uop[c].entry.opcode != CTRL_BAR) || lsu_none[warp]);
+            && (!waits_for_lsu(i_coll_uop[c].entry.opcode) || lsu_none[warp]);
       end
       candidate[c] = i_coll_busy[c] && i_coll_ready[c] && rule_ok[c];
     end
@@ -534,7 +543,7 @@ module cws_dispatch
     a_bar_after_lsu :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         pick[c] && (i_coll_uop[c].entry.unit == UNIT_CTRL)
-        && (i_coll_uop[c].entry.opcode == CTRL_BAR)
+        && waits_for_lsu(i_coll_uop[c].entry.opcode)
         |-> lsu_out_r[i_coll_uop[c].warp] == '0);
   end
 
