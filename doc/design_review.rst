@@ -5,7 +5,9 @@ Before design work started, reviewers who had no part in the architecture
 worked concrete cases through it: operations that meet on the same state,
 full queues, and errors and resets in mid-operation. They also recomputed its
 budgets. Each finding below comes with its failing case, and the architecture
-was fixed where the table says so. A second review found the last six rows.
+was fixed where the table says so. A second review found rows 16 to 21. A
+third review worked cases through the barrier build's detailed rules before
+its RTL was written and found the last eleven rows.
 
 The last column names the test or run that covers each case. A test marked
 planned is not written yet, and a run marked not yet run has not been run.
@@ -198,3 +200,84 @@ The barrier build is not built yet, so its rows have no test that can run.
        and never to return a result for a dispatch made before it. The
        testbench resets its units with the block.
      - ``reset_with_loads_in_flight``
+   * - 22
+     - Barrier build. Groups leave a spin loop at different times, so two
+       groups can be inside one region after a lock hand-off. The old holder
+       is still in a BSSY B1 region when the new holder runs the same BSSY
+       B1, and whether it faults depends on the 64-slot timing.
+     - high
+     - No change to the fault, which the specification requires for a
+       barrier still in use. The specification now states the case and the
+       software rule: close such a region before passing the lock, or use
+       one barrier number per group.
+     - ``barrier_bssy_clash``, and ``barrier_spin_lock`` written to the rule
+   * - 23
+     - Barrier build. A lock holder that parks at a BSYNC before releasing
+       the lock, while the barrier's other members spin on the lock, never
+       runs again. The warp spins without end and no fault is raised.
+     - high
+     - No hardware check, because a livelock cannot be told from a long
+       wait. The progress rule is stated for a ready holder, and the
+       software rule (no BSYNC between a lock's acquire and release) is in
+       the specification.
+     - ``barrier_spin_lock`` and the progress proof, both with a ready
+       holder
+   * - 24
+     - Barrier build. A BAR that leaves other ready threads had no event in
+       the event table, so the warp would hang with ready threads.
+     - medium
+     - The RESUME row now names it. The warp goes on with the next group.
+     - ``cta_barrier_diverged``
+   * - 25
+     - Barrier build. The election case can take three yields, not two,
+       depending on the previously elected thread.
+     - low
+     - The bound is stated as ``NUM_LANES`` - 1 elections.
+     - ``barrier_election_lock_holder``
+   * - 26
+     - Barrier build. A group can run more than 64 slots before yielding,
+       because it yields only at a control micro-op.
+     - low
+     - The bound is stated as at most 63 + L slots, L the longest run up to
+       a control micro-op.
+     - ``barrier_spin_lock``
+   * - 27
+     - Barrier build. The rotation text said the slot count does not change
+       while a group continues.
+     - low
+     - Reworded: the count is not reset while a group continues.
+     - ``barrier_spin_lock``
+   * - 28
+     - Barrier build. A BSSY in a loop that some members leave faults, and a
+       nested region that reuses its outer barrier number clears the outer
+       barrier early.
+     - low
+     - Both are stated in the specification as software rules.
+     - ``barrier_bssy_clash``
+   * - 29
+     - Barrier build. A clash test whose first region releases before the
+       second BSSY runs does not fault.
+     - low
+     - The test forces a regroup inside the first region.
+     - ``barrier_bssy_clash``
+   * - 30
+     - Barrier build. A launch with an empty mask had no defined outcome at
+       its first control micro-op.
+     - low
+     - Its first control micro-op sends EXIT, as in the stack build.
+     - not tested
+   * - 31
+     - Barrier build. The proof property "active plus barrier-held equals
+       live" leaves out the ready threads.
+     - low
+     - Ready threads are held by the divergence unit, and the property and
+       the specification name all four states. States change all at once
+       when the answer is sent.
+     - ``div_barrier`` proof
+   * - 32
+     - Barrier build. An EXIT can complete a warp's CTA arrival while its
+       store is still in the LSU, so another warp can load the old value.
+     - low
+     - In the barrier build an EXIT is dispatched only after the warp's LSU
+       micro-ops have returned, as a BAR is.
+     - not tested
