@@ -1,4 +1,4 @@
-# Cuyuni-WS layout on ASAP7, stack build at the layout size
+# Cuyuni-WS layout on ASAP7 at the layout size, either build
 
 export DESIGN_NAME = cws_top
 export DESIGN_NICKNAME = cws_top
@@ -9,9 +9,11 @@ SYNTH_NETLIST_FILES ?= $(dir $(DESIGN_CONFIG))../build/synth/layout/cws_top.v
 export SYNTH_NETLIST_FILES
 export SDC_FILE = $(dir $(DESIGN_CONFIG))layout.sdc
 
-# Register-file banks
-export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_128x64.lef
-export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_128x64.lib
+# RAM macros at the layout size, one a line. Both builds use this file,
+# and only the register-file banks are large enough for macros here.
+LAYOUT_MACROS = fakeram7_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
 
 # Slow and fast corners. The macro library has one corner only, so the
@@ -36,3 +38,6 @@ export PLACE_DENSITY = 0.45
 
 # Repair
 export TNS_END_PERCENT = 100
+# Hold is repaired on placement and global-route wires but signed off on
+# extracted ones, so the repair aims 10 ps past zero to cover the change.
+export HOLD_SLACK_MARGIN = 10

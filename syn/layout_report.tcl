@@ -103,5 +103,10 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# Clock insertion delay by corner, earliest and latest at the register pins
+foreach corner $::env(CORNERS) {
+  report_clock_latency -corner $corner -digits 1 > $out_dir/${corner}_clock_latency.txt
+}
+
 report_check_types -max_slew -max_capacitance -max_fanout -violators \
   > $out_dir/limits.txt

@@ -1,6 +1,11 @@
 // Stands in for cws_top in gate-level runs, so that the top-level testbench,
 // which sets the build parameter, can instantiate the netlist
 
+// Build that the netlist was synthesized from
+`ifndef CWS_NETLIST_DIVERGENCE
+`define CWS_NETLIST_DIVERGENCE DIV_STACK
+`endif
+
 module cws_top
   import cws_pkg::*;
 #(
@@ -74,10 +79,11 @@ module cws_top
     output trace_t o_trace
 );
 
-  // The netlist holds the default build alone
+  // The netlist holds one build alone
   initial begin
-    if (DIVERGENCE != DIV_STACK) begin
-      $fatal(1, "the netlist was synthesized with the default divergence build only");
+    if (DIVERGENCE != `CWS_NETLIST_DIVERGENCE) begin
+      $fatal(1, "the testbench asks for DIVERGENCE %0d, the netlist holds DIVERGENCE %0d",
+             DIVERGENCE, `CWS_NETLIST_DIVERGENCE);
     end
   end
 

@@ -1,6 +1,10 @@
 // Gate-level reset check: every register starts unknown, and every control
 // output must be known once reset ends, with the readies low during reset
 
+`ifndef CWS_NETLIST_DIVERGENCE
+`define CWS_NETLIST_DIVERGENCE DIV_STACK
+`endif
+
 module tb_gate_reset;
   import cws_pkg::*;
 
@@ -54,7 +58,7 @@ module tb_gate_reset;
   assign uop       = '0;
 
   cws_top #(
-      .DIVERGENCE(DIV_STACK)
+      .DIVERGENCE(`CWS_NETLIST_DIVERGENCE)
   ) u_dut (
       .i_clk             (clk),
       .i_rst_n           (rst_n),
