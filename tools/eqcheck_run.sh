@@ -11,6 +11,7 @@ work=$1
 : "${SYNTHESIS:?}" "${EQUIVALENCE:?}" "${EQ_TOP:?}" "${EQ_FILE_LIST:?}" "${EQ_LIBS:?}" \
   "${EQ_MACRO_LIBS:?}" "${EQ_CLOCKS:?}" "${EQ_BUDGET_S:?}"
 EQ_DEFINES=${EQ_DEFINES:-}
+EQ_PARAMETERS=${EQ_PARAMETERS:-}
 
 netlist=synth/$EQ_TOP.v
 stages=synth/stages
@@ -28,6 +29,9 @@ for lib in $EQ_MACRO_LIBS; do
 done
 for define in $EQ_DEFINES; do
   ref_options+=(-D "$define")
+done
+for parameter in $EQ_PARAMETERS; do
+  ref_options+=(-G "$parameter")
 done
 start=$(date +%s)
 if ! $SYNTHESIS ref "${ref_options[@]}" -f "$EQ_FILE_LIST" >"$work/ref/ref.log" 2>&1; then

@@ -1,5 +1,5 @@
-# Checks of the synthesized netlist: equivalence with the RTL (make equivalence)
-# and simulation of the netlist (make gatesim)
+# Checks of the synthesized netlist of the selected build: equivalence with
+# the RTL (make equivalence) and simulation of the netlist (make gatesim)
 
 GATE_DIR = $(or $(BUILD),build)/gate
 GATE_TOP := cws_top
@@ -31,41 +31,50 @@ GATE_RESET_TB := dv/gate/tb_gate_reset.sv
 # Four states from unknown: no random start values, timing off
 GATESIM_FLAGS := -nospecify
 
-# Netlist of one size with its stages, built again when a source changes
-GATE_SOURCES = $(shell cat $(SYNTH_FILE_LIST) 2>/dev/null) $(SYNTH_FILE_LIST) $(SYNTH_SCRIPT) $(SYNTH_SDC)
+# Netlist of one size with its stages, built again when a source changes.
+# Each build has its own folders, such as layout and layout-barrier.
+GATE_SOURCES = $(shell cat $(SYNTH_FILE_LIST) 2>/dev/null) $(wildcard $(SYNTH_FILE_LIST)) $(SYNTH_SCRIPT) $(SYNTH_SDC)
+gate_work = $(GATE_DIR)/$(1)$(BUILD_TAG)
 
-$(GATE_DIR)/%/synth/$(GATE_TOP).v: $(GATE_SOURCES)
-	@$(MAKE) --no-print-directory synth SYNTH_SIZE=$* SYNTH_DIR=$(GATE_DIR)/$*/synth \
-	  SYNTH_STAGES=$(GATE_DIR)/$*/synth/stages
+$(call gate_work,%)/synth/$(GATE_TOP).v: $(GATE_SOURCES)
+	@$(MAKE) --no-print-directory synth SYNTH_SIZE=$* DIVERGENCE=$(DIVERGENCE) SYNTH_SETUP_CHECK=0 \
+	  SYNTH_DIR=$(call gate_work,$*)/synth SYNTH_STAGES=$(call gate_work,$*)/synth/stages
 
 .PHONY: equivalence gatesim
 
-equivalence: $(foreach size,$(EQCHECK_SIZES),$(GATE_DIR)/$(size)/synth/$(GATE_TOP).v)
+equivalence: $(if $(BUILD_ERROR),,$(foreach size,$(EQCHECK_SIZES),$(call gate_work,$(size))/synth/$(GATE_TOP).v))
+	$(call check_build,eqcheck)
 	$(call need,$(SYNTHESIS) $(EQUIVALENCE))
 	@status=0; \
 	for size in $(EQCHECK_SIZES); do \
-	  echo "eqcheck: $$size size"; \
+	  echo "eqcheck: $(DIVERGENCE) build, $$size size"; \
 	  case $$size in \
 	    full) defines='$(SYNTH_DEFINES_full)' ;; \
 	    layout) defines='$(SYNTH_DEFINES_layout)' ;; \
 	    *) echo "eqcheck: unknown size $$size" >&2; status=1; continue ;; \
 	  esac; \
 	  SYNTHESIS='$(SYNTHESIS)' EQUIVALENCE='$(EQUIVALENCE)' EQ_TOP='$(GATE_TOP)' \
-	  EQ_FILE_LIST='$(SYNTH_FILE_LIST)' EQ_DEFINES="$$defines" EQ_LIBS='$(SYNTH_LIBS)' \
+	  EQ_FILE_LIST='$(SYNTH_FILE_LIST)' EQ_PARAMETERS='$(SYNTH_PARAMETERS)' \
+	  EQ_DEFINES="$$defines" EQ_LIBS='$(SYNTH_LIBS)' \
 	  EQ_MACRO_LIBS='$(addprefix $(ASAP7_LIB_DIR)/,$(SYNTH_MACRO_LIBS))' \
 	  EQ_CLOCKS='$(GATE_CLOCKS)' EQ_BUDGET_S='$(EQCHECK_BUDGET_S)' \
-	    bash $(EQCHECK_SCRIPT) $(GATE_DIR)/$$size || status=1; \
+	    bash $(EQCHECK_SCRIPT) $(GATE_DIR)/$$size$(BUILD_TAG) || status=1; \
 	done; \
 	if [ $$status -ne 0 ]; then echo "eqcheck: FAILED"; exit 1; fi; \
 	echo "eqcheck: passed"
 
 # The netlist's top is renamed so that the shell, which takes the testbench's
-# parameter, can stand in for it.
-GATESIM_DIR = $(GATE_DIR)/gatesim
-GATESIM_NETLIST = $(GATE_DIR)/$(GATESIM_SIZE)/synth/$(GATE_TOP).v
-GATESIM_DEFINES = $(addprefix +define+,$(SYNTH_DEFINES_$(GATESIM_SIZE)))
+# parameter, can stand in for it. The shell is told which build the netlist
+# holds and refuses a testbench that asks for the other.
+GATESIM_DIR = $(GATE_DIR)/gatesim$(BUILD_TAG)
+GATESIM_NETLIST = $(call gate_work,$(GATESIM_SIZE))/synth/$(GATE_TOP).v
+GATESIM_DIVERGENCE_stack := DIV_STACK
+GATESIM_DIVERGENCE_barrier := DIV_BARRIER
+GATESIM_DEFINES = $(addprefix +define+,$(SYNTH_DEFINES_$(GATESIM_SIZE))) \
+  +define+CWS_NETLIST_DIVERGENCE=$(GATESIM_DIVERGENCE_$(DIVERGENCE))
 
-gatesim: $(GATESIM_NETLIST)
+gatesim: $(if $(BUILD_ERROR),,$(GATESIM_NETLIST))
+	$(call check_build,gatesim)
 	$(call need,$(SIMULATOR))
 	@[ -n "$(SYNTH_DEFINES_$(GATESIM_SIZE))" ] || { echo "gatesim: unknown size $(GATESIM_SIZE)" >&2; exit 1; }
 	@for model in $(addprefix $(ASAP7_CELL_MODEL_DIR)/,$(GATE_CELL_MODELS)); do \
@@ -81,7 +90,7 @@ gatesim: $(GATESIM_NETLIST)
 	  echo '$(GATE_SHELL)'; \
 	  echo '$(GATESIM_DIR)/netlist.v'; } >$(GATESIM_DIR)/gate.f
 	@status=0; \
-	echo "gatesim: test $(GATESIM_TEST) on the $(GATESIM_SIZE) netlist"; \
+	echo "gatesim: test $(GATESIM_TEST) on the $(DIVERGENCE) build's $(GATESIM_SIZE) netlist"; \
 	start=$$(date +%s); \
 	timeout $(GATESIM_TIMEOUT_S) $(SIMULATOR) sim $(GATESIM_FLAGS) $(GATESIM_DEFINES) -f $(GATESIM_DIR)/gate.f -f dv/tb/files.f \
 	  --top tb_top --seed $(GATESIM_SEED) +test=$(GATESIM_TEST) +seed=$(GATESIM_SEED) \

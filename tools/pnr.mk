@@ -1,18 +1,23 @@
-# Layout of the stack build at the layout size on ASAP7 (make pnr)
+# Layout of the selected build at the layout size on ASAP7 (make pnr)
 
 PNR_CONFIG := syn/config.mk
+PNR_SDC := syn/layout.sdc
 PNR_REPORT_TCL := syn/layout_report.tcl
 PNR_REPORT := tools/pnr_report.sh
-PNR_DIR := build/pnr
+PNR_DIR := build/pnr$(BUILD_TAG)
 PNR_FLOW_TARGET ?= finish
 PNR_CORES ?= $(shell nproc)
 
 # Netlist of the layout size and what it is made from
-PNR_SYNTH_DIR := build/synth/layout
+PNR_SYNTH_DIR := build/synth/layout$(BUILD_TAG)
 PNR_NETLIST := $(PNR_SYNTH_DIR)/cws_top.v
-PNR_SOURCES = $(shell cat rtl/cws_macros.f rtl/cws_stack.f 2>/dev/null | sed -e 's/\#.*//' -e 's://.*::' | grep -v '^[[:space:]]*$$')
-PNR_SYNTH_INPUTS = rtl/cws_macros.f rtl/cws_stack.f $(PNR_SOURCES) \
-  tools/synth.mk tools/synth.tcl syn/constraints.sdc
+PNR_SOURCES = $(shell cat $(SYNTH_FILE_LIST) 2>/dev/null | sed -e 's/\#.*//' -e 's://.*::' | grep -v '^[[:space:]]*$$')
+PNR_SYNTH_INPUTS = $(wildcard $(SYNTH_FILE_LIST)) $(PNR_SOURCES) \
+  tools/synth.mk tools/synth.tcl $(SYNTH_SDC)
+
+# Clock latency of the neighbours, as the layout constraints give it. The
+# report checks it against the smallest insertion delay of our own tree.
+PNR_NEIGHBOUR_LATENCY = $(shell awk '$$1 == "set" && $$2 == "neighbour_latency" { print $$3 }' $(PNR_SDC))
 
 # Stock OpenROAD-flow-scripts run by laypnr in place of openroad. The flow
 # gets gatesyn's netlist, so its own synthesis step only copies the file.
@@ -29,18 +34,22 @@ PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 PNR_SIGNOFF = { $(PNR_FLOW) run RUN_SCRIPT=$(abspath $(PNR_REPORT_TCL)) RUN_LOG_NAME_STEM=signoff \
     >$(PNR_DIR)/signoff.log 2>&1 \
   || { tail -n 20 $(PNR_DIR)/signoff.log >&2; echo "pnr: the sign-off report did not run" >&2; false; }; } \
-  && bash $(PNR_REPORT) $(PNR_DIR) "$$(cat $(PNR_DIR)/flow_seconds 2>/dev/null || echo '?')"
+  && bash $(PNR_REPORT) $(PNR_DIR) "$$(cat $(PNR_DIR)/flow_seconds 2>/dev/null || echo '?')" \
+    "$(PNR_NEIGHBOUR_LATENCY)"
 
 .PHONY: pnr pnr-report
 
+# The layout times the netlist itself, so a synthesis estimate that
+# misses setup does not stop it.
 $(PNR_NETLIST): $(PNR_SYNTH_INPUTS)
-	$(MAKE) --no-print-directory synth SYNTH_SIZE=layout
+	$(MAKE) --no-print-directory synth SYNTH_SIZE=layout DIVERGENCE=$(DIVERGENCE) SYNTH_SETUP_CHECK=0
 
-pnr: $(PNR_NETLIST)
+pnr: $(if $(BUILD_ERROR),,$(PNR_NETLIST))
+	$(call check_build,pnr)
 	@command -v $(ROUTER) >/dev/null 2>&1 || { echo "pnr: $(ROUTER) is not on PATH" >&2; exit 1; }
 	@[ -n "$(FLOW_HOME)" ] && [ -f "$(FLOW_HOME)/Makefile" ] || { echo "pnr: FLOW_HOME does not hold the flow" >&2; exit 1; }
 	@rm -rf $(addprefix $(PNR_DIR)/,results reports logs objects) && mkdir -p $(PNR_DIR)
-	@echo "pnr: flow to '$(PNR_FLOW_TARGET)' on $(PNR_CORES) cores, log in $(PNR_DIR)/flow.log"
+	@echo "pnr: $(DIVERGENCE) build, flow to '$(PNR_FLOW_TARGET)' on $(PNR_CORES) cores, log in $(PNR_DIR)/flow.log"
 	@start=$$(date +%s); \
 	$(PNR_FLOW) $(PNR_FLOW_TARGET) >$(PNR_DIR)/flow.log 2>&1; status=$$?; \
 	echo $$(( $$(date +%s) - start )) >$(PNR_DIR)/flow_seconds; \
@@ -50,5 +59,6 @@ pnr: $(PNR_NETLIST)
 
 # Figures of the last run, again, without running the flow
 pnr-report:
+	$(call check_build,pnr)
 	@command -v $(ROUTER) >/dev/null 2>&1 || { echo "pnr: $(ROUTER) is not on PATH" >&2; exit 1; }
 	@$(PNR_SIGNOFF)

@@ -1,10 +1,11 @@
 #!/usr/bin/env bash
 # Summary of one layout run; fails on any violation or a missing report
-# Usage: pnr_report.sh PNR_DIR SECONDS
+# Usage: pnr_report.sh PNR_DIR SECONDS NEIGHBOUR_LATENCY
 set -uo pipefail
 
 dir=$1
 seconds=$2
+neighbour_latency=${3:-}
 platform=asap7
 design=cws_top
 reports=$dir/reports/$platform/$design/base
@@ -46,6 +47,11 @@ worst_slack() {
     return
   fi
   echo "$value"
+}
+
+# Earliest and latest clock arrival at the register pins, rising edge
+insertion() {
+  awk '/^rise -> rise/ { rise = 1 } rise && NF == 3 && $3 == "latency" { print $1, $2; exit }' "$1" 2>/dev/null
 }
 
 # Count and sum of the failing ends of an end-format report
@@ -116,6 +122,32 @@ for corner in $corners; do
   [[ $hold_count = 0 || $hold_worst =~ ^- ]] || timing_faults+=("hold ends and worst slack disagree at $corner")
 done
 echo "  Worst slacks are shown met or not, and TNS sums the failing ends."
+
+# Clock insertion delay against the neighbours' latency in the constraints
+echo
+printf '  %-6s %16s %16s\n' corner "insertion min" "insertion max"
+smallest=""
+for corner in $corners; do
+  file=$signoff/${corner}_clock_latency.txt
+  read -r insertion_min insertion_max < <(insertion "$file")
+  if ! [[ ${insertion_min:-} =~ ^[0-9]+(\.[0-9]+)?$ && ${insertion_max:-} =~ ^[0-9]+(\.[0-9]+)?$ ]]; then
+    fail "no clock insertion delay in $file"
+    insertion_min="?"
+    insertion_max="?"
+  elif [ -z "$smallest" ] || awk -v a="$insertion_min" -v b="$smallest" 'BEGIN { exit !(a < b) }'; then
+    smallest=$insertion_min
+  fi
+  printf '  %-6s %13s ps %13s ps\n' "$corner" "$insertion_min" "$insertion_max"
+done
+if ! [[ $neighbour_latency =~ ^[0-9]+(\.[0-9]+)?$ ]]; then
+  fail "no neighbour clock latency figure given ('$neighbour_latency')"
+elif [ -z "$smallest" ]; then
+  fail "no clock insertion delay to check the neighbour latency of $neighbour_latency ps against"
+else
+  echo "  Neighbour clock latency in the constraints: $neighbour_latency ps, smallest insertion $smallest ps."
+  awk -v a="$neighbour_latency" -v b="$smallest" 'BEGIN { exit !(a <= b) }' \
+    || timing_faults+=("the neighbour clock latency of $neighbour_latency ps exceeds the smallest insertion delay, $smallest ps")
+fi
 
 # Failing ends, the worst few of each corner and side
 for corner in $corners; do

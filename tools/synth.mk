@@ -1,17 +1,38 @@
-# Synthesis and timing of the stack build on ASAP7 (make synth)
+# Synthesis and timing on ASAP7 (make synth)
 
 SYNTH_SCRIPT := tools/synth.tcl
 SYNTH_REPORT := tools/synth_report.sh
 
+# Build: DIVERGENCE=stack (the default) or barrier. Each build has its own
+# file list, top parameter and build folders, for synthesis, layout and the
+# netlist checks alike.
+DIVERGENCE ?= stack
+SYNTH_FILE_LIST_stack := rtl/cws_stack.f
+SYNTH_FILE_LIST_barrier := rtl/cws_barrier.f
+SYNTH_PARAMETERS_stack := DIVERGENCE=0
+SYNTH_PARAMETERS_barrier := DIVERGENCE=1
+BUILD_TAG_stack :=
+BUILD_TAG_barrier := -barrier
+BUILD_TAG := $(BUILD_TAG_$(DIVERGENCE))
+
 # Design and size: SYNTH_SIZE=layout gives the reduced layout size
 SYNTH_TOP ?= cws_top
-SYNTH_FILE_LIST ?= rtl/cws_stack.f
+SYNTH_FILE_LIST ?= $(SYNTH_FILE_LIST_$(DIVERGENCE))
+SYNTH_PARAMETERS ?= $(SYNTH_PARAMETERS_$(DIVERGENCE))
 SYNTH_SDC ?= syn/constraints.sdc
 SYNTH_RESET ?= i_rst_n
 SYNTH_SIZE ?= full
 SYNTH_DEFINES_full := CWS_ASAP7_MACROS
 SYNTH_DEFINES_layout := CWS_ASAP7_MACROS CWS_SIZE_LAYOUT
-SYNTH_DIR = build/synth/$(SYNTH_SIZE)
+SYNTH_DIR = build/synth/$(SYNTH_SIZE)$(BUILD_TAG)
+
+# Unknown build or missing file list, checked first by every target of a build
+BUILD_ERROR := $(strip \
+  $(if $(and $(filter 1,$(words $(DIVERGENCE))),$(filter stack barrier,$(DIVERGENCE))), \
+    $(if $(wildcard $(SYNTH_FILE_LIST)),, \
+      the $(DIVERGENCE) build is not available ($(SYNTH_FILE_LIST) does not exist)), \
+    unknown build DIVERGENCE='$(DIVERGENCE)' (stack or barrier)))
+check_build = @$(if $(BUILD_ERROR),echo "$(1): $(BUILD_ERROR)" >&2; exit 1,true)
 
 # Slow corner of the platform, RVT, macros last
 ASAP7_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
@@ -21,7 +42,11 @@ SYNTH_CELL_LIBS := \
   asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
   asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
   asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
-SYNTH_MACRO_LIBS := fakeram7_128x64.lib fakeram7_256x32.lib
+
+# RAM macros that either build may place, one a line
+SYNTH_MACROS := fakeram7_128x64
+SYNTH_MACROS += fakeram7_256x32
+SYNTH_MACRO_LIBS = $(addsuffix .lib,$(SYNTH_MACROS))
 SYNTH_LIBS = $(addprefix $(ASAP7_LIB_DIR)/,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS))
 SYNTH_DONT_USE ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
@@ -32,22 +57,28 @@ SYNTH_PATH_COUNT ?= 20
 # Folder for the inner stages that guide the equivalence check; empty writes none
 SYNTH_STAGES ?=
 
+# Negative setup slack fails the run. The layout and the netlist checks
+# build their netlists with 0 here, because the layout times its netlist
+# again at both corners and the checks do not depend on timing.
+SYNTH_SETUP_CHECK ?= 1
+
 .PHONY: synth
 
 synth:
+	$(call check_build,synth)
 	@command -v $(SYNTHESIS) >/dev/null 2>&1 || { echo "synth: $(SYNTHESIS) is not on PATH" >&2; exit 1; }
 	@[ -n "$(SYNTH_DEFINES_$(SYNTH_SIZE))" ] || { echo "synth: unknown size '$(SYNTH_SIZE)' (full or layout)" >&2; exit 1; }
 	@for lib in $(SYNTH_LIBS); do \
 	  [ -f $$lib ] || { echo "synth: library $$lib not found (is FLOW_HOME set?)" >&2; exit 1; }; \
 	done
 	@rm -rf $(SYNTH_DIR) && mkdir -p $(SYNTH_DIR)
-	@echo "synth: $(SYNTH_SIZE) size, log in $(SYNTH_DIR)/synth.log"
+	@echo "synth: $(DIVERGENCE) build, $(SYNTH_SIZE) size, log in $(SYNTH_DIR)/synth.log"
 	@start=$$(date +%s); \
 	SYNTH_TOP='$(SYNTH_TOP)' SYNTH_FILE_LIST='$(SYNTH_FILE_LIST)' \
-	SYNTH_DEFINES='$(SYNTH_DEFINES_$(SYNTH_SIZE))' SYNTH_LIBS='$(SYNTH_LIBS)' \
+	SYNTH_PARAMETERS='$(SYNTH_PARAMETERS)' SYNTH_DEFINES='$(SYNTH_DEFINES_$(SYNTH_SIZE))' SYNTH_LIBS='$(SYNTH_LIBS)' \
 	SYNTH_DONT_USE='$(SYNTH_DONT_USE)' SYNTH_SDC='$(SYNTH_SDC)' SYNTH_RESET='$(SYNTH_RESET)' \
 	SYNTH_THREADS='$(SYNTH_THREADS)' SYNTH_EFFORT='$(SYNTH_EFFORT)' \
 	SYNTH_PATH_COUNT='$(SYNTH_PATH_COUNT)' SYNTH_OUT='$(SYNTH_DIR)' SYNTH_STAGES='$(SYNTH_STAGES)' \
 	  $(SYNTHESIS) --run-record $(SYNTH_DIR)/run.json $(SYNTH_SCRIPT) >$(SYNTH_DIR)/synth.log 2>&1 \
 	  || { tail -n 20 $(SYNTH_DIR)/synth.log >&2; echo "synth: FAILED, see $(SYNTH_DIR)/synth.log" >&2; exit 1; }; \
-	bash $(SYNTH_REPORT) $(SYNTH_DIR) $(SYNTH_DIR)/synth.log $$(( $$(date +%s) - start ))
+	bash $(SYNTH_REPORT) $(SYNTH_DIR) $(SYNTH_DIR)/synth.log $$(( $$(date +%s) - start )) $(SYNTH_SETUP_CHECK)

@@ -21,6 +21,12 @@ set effort    [setting SYNTH_EFFORT]
 set out       [setting SYNTH_OUT]
 set path_count [setting SYNTH_PATH_COUNT]
 
+# Top parameters, such as DIVERGENCE=1 for the barrier build
+set parameters {}
+if {[info exists ::env(SYNTH_PARAMETERS)]} {
+  set parameters $::env(SYNTH_PARAMETERS)
+}
+
 # Sources, one a line in the file list
 set sources {}
 set handle [open $file_list r]
@@ -44,6 +50,9 @@ set_thread_count $threads
 set rtl_options [list -top $top]
 foreach define $defines {
   lappend rtl_options -define $define
+}
+foreach parameter $parameters {
+  lappend rtl_options -parameter $parameter
 }
 read_rtl {*}$rtl_options {*}$sources
 set_reset_inputs $reset

@@ -1,11 +1,12 @@
 #!/usr/bin/env bash
 # Summary of one synthesis run; fails where a report is missing or unreadable
-# Usage: synth_report.sh REPORT_DIR LOG SECONDS
+# Usage: synth_report.sh REPORT_DIR LOG SECONDS [SETUP_CHECK]
 set -euo pipefail
 
 dir=$1
 log=$2
 seconds=$3
+setup_check=${4:-1}
 status=0
 
 fail() {
@@ -109,6 +110,10 @@ if [ "$status" -ne 0 ]; then
   exit 1
 fi
 if [[ $wns =~ ^- ]]; then
+  if [ "$setup_check" = "0" ]; then
+    echo "synth: worst setup slack is $wns ps, not checked in this run (SYNTH_SETUP_CHECK=0)" >&2
+    exit 0
+  fi
   echo "synth: FAILED, setup timing is violated at the constrained clock" >&2
   exit 1
 fi
