@@ -1,0 +1,6 @@
+rtl/cws_pkg.sv
+rtl/cws_sram_1rw.sv
+rtl/cws_div_barrier_elect.sv
+rtl/cws_div_barrier.sv
+dv/unit/div_barrier/cws_barrier_ref_pkg.sv
+dv/unit/div_barrier/tb_div_barrier.sv
