@@ -383,6 +383,279 @@ module cws_bank_arbiter_sva
 
 endmodule
 
+// Barrier build: threads accounted, slot count, yield and election by the rule
+module cws_div_barrier_sva
+  import cws_pkg::*;
+#(
+    parameter int SLOT_W = 7,
+    parameter int LANE_W = 2
+) (
+    input logic                                     i_clk,
+    input logic                                     i_rst_n,
+    input logic                                     i_launch_valid,
+    input logic      [   WARP_W-1:0]                i_launch_warp,
+    input logic                                     i_issue_valid,
+    input logic      [   WARP_W-1:0]                i_issue_warp,
+    input logic                                     accept,
+    input ctrl_req_t                                i_ctrl,
+    input logic                                     o_ctrl_ready,
+    input logic      [NUM_WARPS-1:0][NUM_LANES-1:0] live_r,
+    input logic      [NUM_WARPS-1:0][NUM_LANES-1:0] active_r,
+    input logic      [NUM_WARPS-1:0][NUM_LANES-1:0] ready_r,
+    input logic      [NUM_WARPS-1:0][NUM_LANES-1:0] parked_r,
+    input logic      [NUM_WARPS-1:0][NUM_LANES-1:0] cta_r,
+    input logic      [NUM_WARPS-1:0][   LANE_W-1:0] elected_r,
+    input logic      [NUM_WARPS-1:0][   SLOT_W-1:0] slots_r,
+    input logic      [   WARP_W-1:0]                work_warp_r,
+    input logic                                     work_yield_r,
+    input logic      [NUM_LANES-1:0]                work_merge_r,
+    input logic      [NUM_LANES-1:0]                group_pool,
+    input logic                                     group_commit,
+    input logic      [NUM_LANES-1:0]                elect_group,
+    input logic      [   LANE_W-1:0]                elect_elected,
+    input logic      [     PC_W-1:0]                elect_pc,
+    input logic                                     pc_enable,
+    input logic                                     pc_write,
+    input logic      [   WARP_W-1:0]                pc_addr,
+    input logic      [NUM_LANES-1:0][     PC_W-1:0] pc_wdata,
+    input logic      [NUM_LANES-1:0][     PC_W-1:0] pc_rdata
+);
+
+  localparam logic [SLOT_W-1:0] SLOT_LIMIT = SLOT_W'(64);
+  localparam int PASS_W = LANE_W + 1;
+
+  function automatic logic [LANE_W:0] distance(input logic [LANE_W-1:0] from,
+                                               input logic [LANE_W-1:0] to);
+    logic [LANE_W-1:0] step;
+    step = to - from;
+    return (step == '0) ? (LANE_W + 1)'(NUM_LANES) : {1'b0, step};
+  endfunction
+
+  // Issue slots since the group was elected
+  logic [NUM_WARPS-1:0][SLOT_W-1:0] issues_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      issues_r <= '0;
+    end else begin
+      for (int w = 0; w < NUM_WARPS; w++) begin
+        if (i_launch_valid && (i_launch_warp == WARP_W'(w))) begin
+          issues_r[w] <= '0;
+        end else if (group_commit && (work_warp_r == WARP_W'(w))) begin
+          issues_r[w] <= '0;
+        end else if (i_issue_valid && (i_issue_warp == WARP_W'(w))
+            && (issues_r[w] != SLOT_LIMIT)) begin
+          issues_r[w] <= issues_r[w] + SLOT_W'(1);
+        end
+      end
+    end
+  end
+
+  // Yield decision from the request
+  logic [NUM_LANES-1:0] req_active;
+  logic [NUM_LANES-1:0] req_taken;
+  logic                 req_continues;
+  logic                 req_yield;
+  logic [     PC_W-1:0] req_yield_pc;
+
+  assign req_active = active_r[i_ctrl.warp];
+  assign req_taken  = i_ctrl.taken & req_active;
+
+  // The rotation does not depend on the request's mask or barrier
+  logic unused_request;
+  assign unused_request = ^{i_ctrl.mask, i_ctrl.barrier};
+
+  always_comb begin
+    req_continues = 1'b0;
+    if (live_r[i_ctrl.warp] != '0) begin
+      if (i_ctrl.opcode == CTRL_BRA) begin
+        req_continues = (req_taken == req_active) || (req_taken == '0);
+      end else if (i_ctrl.opcode == CTRL_BSSY) begin
+        req_continues = 1'b1;
+      end
+    end
+    req_yield = req_continues && (issues_r[i_ctrl.warp] >= SLOT_LIMIT);
+    if ((i_ctrl.opcode == CTRL_BRA) && (req_taken == req_active)) begin
+      req_yield_pc = i_ctrl.target;
+    end else begin
+      req_yield_pc = i_ctrl.pc + PC_W'(1);
+    end
+  end
+
+  logic            yield_r;
+  logic [PC_W-1:0] yield_pc_r;
+  logic            open_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      yield_r    <= 1'b0;
+      yield_pc_r <= '0;
+      open_r     <= 1'b0;
+    end else if (accept) begin
+      yield_r    <= req_yield;
+      yield_pc_r <= req_yield_pc;
+      open_r     <= req_continues && !req_yield;
+    end else if (group_commit) begin
+      open_r <= 1'b0;
+    end
+  end
+
+  // Election by the rule, on the row the election reads
+  logic [   LANE_W-1:0] last;
+  logic [NUM_LANES-1:0] moved;
+  logic [NUM_LANES-1:0] candidates;
+  logic [NUM_LANES-1:0] same_pc;
+  logic                 passed_over;
+
+  assign last = elected_r[work_warp_r];
+
+  always_comb begin
+    for (int l = 0; l < NUM_LANES; l++) begin
+      moved[l]   = group_pool[l] && (pc_rdata[l] != yield_pc_r);
+      same_pc[l] = group_pool[l] && (pc_rdata[l] == pc_rdata[elect_elected]);
+    end
+    candidates  = (yield_r && (moved != '0)) ? moved : group_pool;
+    passed_over = 1'b0;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if (candidates[l] && (distance(last, LANE_W'(l)) < distance(last, elect_elected))) begin
+        passed_over = 1'b1;
+      end
+    end
+  end
+
+  // Passes of each thread while it stays a candidate
+  logic [NUM_WARPS-1:0][NUM_LANES-1:0]             track_r;
+  logic [NUM_WARPS-1:0][NUM_LANES-1:0][PASS_W-1:0] passes_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      track_r  <= '0;
+      passes_r <= '0;
+    end else begin
+      for (int w = 0; w < NUM_WARPS; w++) begin
+        for (int t = 0; t < NUM_LANES; t++) begin
+          if (i_launch_valid && (i_launch_warp == WARP_W'(w))) begin
+            track_r[w][t] <= 1'b0;
+          end else if (group_commit && (work_warp_r == WARP_W'(w))) begin
+            if (candidates[t] && !elect_group[t] && (last != LANE_W'(t))) begin
+              track_r[w][t]  <= 1'b1;
+              passes_r[w][t] <= (track_r[w][t] ? passes_r[w][t] : '0) + PASS_W'(1);
+            end else begin
+              track_r[w][t] <= 1'b0;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Shadow of the thread pcs, from the pc RAM writes since each launch
+  logic [NUM_WARPS-1:0][NUM_LANES-1:0][PC_W-1:0] shadow_pc_r;
+  logic [NUM_WARPS-1:0][NUM_LANES-1:0]           shadow_known_r;
+  logic [NUM_LANES-1:0]                          row_known;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      shadow_known_r <= '0;
+    end else begin
+      if (pc_enable && pc_write) begin
+        shadow_known_r[pc_addr] <= shadow_known_r[pc_addr] | work_merge_r;
+      end
+      if (i_launch_valid) begin
+        shadow_known_r[i_launch_warp] <= '0;
+      end
+    end
+    if (pc_enable && pc_write) begin
+      for (int l = 0; l < NUM_LANES; l++) begin
+        if (work_merge_r[l]) begin
+          shadow_pc_r[pc_addr][l] <= pc_wdata[l];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int l = 0; l < NUM_LANES; l++) begin
+      row_known[l] = shadow_known_r[work_warp_r][l] && (pc_rdata[l] == shadow_pc_r[work_warp_r][l]);
+    end
+  end
+
+  for (genvar w = 0; w < NUM_WARPS; w++) begin : g_warp
+    s_threads_accounted :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (active_r[w] | ready_r[w] | parked_r[w] | cta_r[w]) == live_r[w])
+    else $error("cws_div_barrier_sva: warp %0d live threads %b not all accounted", w, live_r[w]);
+
+    s_threads_disjoint :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        ((active_r[w] & (ready_r[w] | parked_r[w] | cta_r[w])) | (ready_r[w] & (parked_r[w] | cta_r[w]))
+        | (parked_r[w] & cta_r[w])) == '0)
+    else $error("cws_div_barrier_sva: warp %0d has a thread in two states", w);
+
+    s_slot_count :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) slots_r[w] == issues_r[w])
+    else
+      $error(
+          "cws_div_barrier_sva: warp %0d slot count %0d after %0d issues",
+          w,
+          slots_r[w],
+          issues_r[w]
+      );
+
+    for (genvar t = 0; t < NUM_LANES; t++) begin : g_lane
+      s_elect_within :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          group_commit && (work_warp_r == WARP_W'(w)) && candidates[t] && track_r[w][t]
+          && (passes_r[w][t] == PASS_W'(NUM_LANES - 2)) |-> elect_group[t])
+      else
+        $error(
+            "cws_div_barrier_sva: warp %0d thread %0d passed over %0d times", w, t, NUM_LANES - 1
+        );
+    end
+  end
+
+  s_yield_due :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      accept && req_yield |=> !o_ctrl_ready && work_yield_r)
+  else $error("cws_div_barrier_sva: group went on after its slot count reached 64");
+
+  s_yield_only_due :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      accept && !req_yield |=> o_ctrl_ready || !work_yield_r)
+  else $error("cws_div_barrier_sva: group yielded before its slot count reached 64");
+
+  s_continue_no_election :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) open_r |-> !group_commit)
+  else $error("cws_div_barrier_sva: group that goes on was regrouped");
+
+  s_pc_row_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      group_commit |-> (group_pool & ~row_known) == '0)
+  else $error("cws_div_barrier_sva: pc row of warp %0d differs from the pcs written", work_warp_r);
+
+  s_yield_moves :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      group_commit && yield_r && (moved != '0) |-> elect_pc != yield_pc_r)
+  else $error("cws_div_barrier_sva: warp %0d elected the yield pc again", work_warp_r);
+
+  s_elect_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      group_commit |-> candidates[elect_elected] && !passed_over)
+  else
+    $error(
+        "cws_div_barrier_sva: warp %0d elected thread %0d, not the first candidate",
+        work_warp_r,
+        elect_elected
+    );
+
+  s_elect_group :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      group_commit |-> (elect_group == same_pc) && (elect_pc == pc_rdata[elect_elected]))
+  else
+    $error("cws_div_barrier_sva: warp %0d group is not every ready thread at its pc", work_warp_r);
+
+endmodule
+
 bind cws_writeback cws_writeback_sva u_writeback_sva (.*);
 
 bind cws_scheduler cws_scheduler_sva u_scheduler_sva (
@@ -404,5 +677,13 @@ bind cws_rf_bank cws_rf_bank_sva u_rf_bank_sva (.*);
 bind cws_collector cws_collector_sva u_collector_sva (.*);
 
 bind cws_bank_arbiter cws_bank_arbiter_sva u_bank_arbiter_sva (.*);
+
+// The stack build does not compile the barrier unit
+`ifdef CWS_DIV_BARRIER
+bind cws_div_barrier cws_div_barrier_sva #(
+    .SLOT_W(SLOT_W),
+    .LANE_W(LANE_W)
+) u_div_barrier_sva (.*);
+`endif
 
 /* verilator lint_on DECLFILENAME */

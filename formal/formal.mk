@@ -15,6 +15,10 @@ FORMAL_PROOFS := \
   div_stack.warp1 \
   div_stack.warp2 \
   div_stack.warp3 \
+  div_barrier.accounting \
+  div_barrier.yield \
+  div_barrier.election \
+  div_barrier.pc_row \
   collector \
   writeback \
   rf_bank
