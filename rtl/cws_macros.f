@@ -1,2 +1,3 @@
 rtl/macros/fakeram7_128x64.sv
 rtl/macros/fakeram7_256x32.sv
+rtl/macros/fakeram7_64x256.sv

@@ -1,7 +1,7 @@
 // Single-port RAM wrapper with the read data registered in the RAM. With
-// CWS_ASAP7_MACROS defined, arrays over 4,096 bits of 128 or 256 rows are
-// tiled from ASAP7 fakeram macros side by side. Every other array, and every
-// array in plain simulation, is built from flops.
+// CWS_ASAP7_MACROS defined, arrays over 4,096 bits of 128 or 256 rows, or of
+// 64 rows or fewer, are tiled from ASAP7 fakeram macros side by side. Every
+// other array, and every array in plain simulation, is built from flops.
 
 module cws_sram_1rw #(
     parameter  int DEPTH  = 128,
@@ -21,6 +21,8 @@ module cws_sram_1rw #(
   localparam int TALL_WIDTH = 64;
   localparam int DEEP_DEPTH = 256;
   localparam int DEEP_WIDTH = 32;
+  localparam int WIDE_DEPTH = 64;
+  localparam int WIDE_WIDTH = 256;
 
   // Implementation choice
 `ifdef CWS_ASAP7_MACROS
@@ -31,9 +33,10 @@ module cws_sram_1rw #(
   localparam bit LARGE = MACROS && (DEPTH * WIDTH > MACRO_MIN_BITS);
   localparam bit USE_TALL = LARGE && (DEPTH == TALL_DEPTH);
   localparam bit USE_DEEP = LARGE && (DEPTH == DEEP_DEPTH);
+  localparam bit USE_WIDE = LARGE && (DEPTH <= WIDE_DEPTH);
 
-  if (USE_TALL || USE_DEEP) begin : g_macro
-    localparam int TILE_WIDTH = USE_TALL ? TALL_WIDTH : DEEP_WIDTH;
+  if (USE_TALL || USE_DEEP || USE_WIDE) begin : g_macro
+    localparam int TILE_WIDTH = USE_TALL ? TALL_WIDTH : (USE_DEEP ? DEEP_WIDTH : WIDE_WIDTH);
     localparam int TILES = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
     localparam int PAD_WIDTH = TILES * TILE_WIDTH;
 
@@ -54,12 +57,24 @@ module cws_sram_1rw #(
             .wd_in  (wdata_pad[t*TILE_WIDTH+:TILE_WIDTH]),
             .rd_out (rdata_pad[t*TILE_WIDTH+:TILE_WIDTH])
         );
-      end else begin : g_deep
+      end else if (USE_DEEP) begin : g_deep
         fakeram7_256x32 u_ram (
             .clk    (i_clk),
             .ce_in  (i_enable),
             .we_in  (i_write),
             .addr_in(i_addr),
+            .wd_in  (wdata_pad[t*TILE_WIDTH+:TILE_WIDTH]),
+            .rd_out (rdata_pad[t*TILE_WIDTH+:TILE_WIDTH])
+        );
+      end else begin : g_wide
+        // Rows past DEPTH are never addressed
+        localparam int WIDE_ADDR_W = $clog2(WIDE_DEPTH);
+
+        fakeram7_64x256 u_ram (
+            .clk    (i_clk),
+            .ce_in  (i_enable),
+            .we_in  (i_write),
+            .addr_in(WIDE_ADDR_W'(i_addr)),
             .wd_in  (wdata_pad[t*TILE_WIDTH+:TILE_WIDTH]),
             .rd_out (rdata_pad[t*TILE_WIDTH+:TILE_WIDTH])
         );

@@ -459,7 +459,21 @@ module cws_top
         .o_active_mask (active_mask)
     );
   end else begin : g_div_barrier
-    $fatal(1, "cws_top: the barrier build (DIVERGENCE = DIV_BARRIER) is not available yet");
+    cws_div_barrier u_div_barrier (
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_launch_valid(div_launch_valid),
+        .i_launch_warp (div_launch_warp),
+        .i_launch_mask (div_launch_mask),
+        .i_issue_valid (issue_valid),
+        .i_issue_warp  (issue.warp),
+        .i_ctrl_valid  (ctrl_valid),
+        .o_ctrl_ready  (ctrl_ready),
+        .i_ctrl        (ctrl_req),
+        .o_resp_valid  (div_resp_valid),
+        .o_resp        (div_resp),
+        .o_active_mask (active_mask)
+    );
   end
 
   // Issue trace
