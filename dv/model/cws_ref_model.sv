@@ -5,6 +5,7 @@ package cws_ref_model_pkg;
 
   typedef logic [DATA_W-1:0] word_t;
   typedef logic [NUM_LANES-1:0] lanes_t;
+  typedef logic [NUM_CBARRIERS-1:0] barriers_t;
 
   // Testbench unit opcodes
   localparam int ALU_ADD = 0;
@@ -114,6 +115,29 @@ package cws_ref_model_pkg;
     bit          reconv;
   } stack_entry_t;
 
+  // Thread states of the barrier build
+  typedef enum int {
+    TS_ACTIVE,
+    TS_READY,
+    TS_PARKED,
+    TS_WAITING,
+    TS_EXITED
+  } thread_state_e;
+
+  // What one control micro-op did in the barrier build, for the cover points
+  typedef struct packed {
+    logic split;
+    logic release_by_bsync;
+    logic release_by_exit;
+    logic yield;
+    logic yield_same_pc;
+    logic election_wrap;
+    logic arrival;
+    logic arrival_groups;
+  } barrier_note_t;
+
+  localparam int SLOT_LIMIT = 64;
+
   typedef enum int {
     MW_IDLE,
     MW_ACTIVE,
@@ -132,21 +156,39 @@ package cws_ref_model_pkg;
   class cws_ref_warp;
     model_warp_state_e state;
     int unsigned       pc;
-    int unsigned       bar_pc;
+    int unsigned       release_pc;
     lanes_t            active;
     lanes_t            live;
-    stack_entry_t      stack       [       $];
+    stack_entry_t      stack             [            $];
     int                cta;
     int                size;
     int                base;
     cws_program        prog;
-    word_t             regs        [NUM_REGS] [NUM_LANES];
-    lanes_t            known       [NUM_REGS];
-    event_t            expected    [       $];
-    cws_ref_op         pending     [       $];
+    word_t             regs              [     NUM_REGS] [NUM_LANES];
+    lanes_t            known             [     NUM_REGS];
+    event_t            expected          [            $];
+    cws_ref_op         pending           [            $];
     int                issue_count;
     int                max_depth;
     bit                faulted;
+
+    // Barrier build
+    thread_state_e     thread_state      [    NUM_LANES];
+    int unsigned       thread_pc         [    NUM_LANES];
+    int                parked_at         [    NUM_LANES];
+    bit                bar_valid         [NUM_CBARRIERS];
+    lanes_t            bar_mask          [NUM_CBARRIERS];
+    int                elected;
+    int                slots;
+    int                bar_groups;
+    barriers_t         bar_used;
+    int                max_valid;
+    int                yields;
+    int                elections;
+    int                releases_by_bsync;
+    int                releases_by_exit;
+    int                arrival_groups    [            $];
+    barrier_note_t     note;
   endclass
 
   class cws_ref_model;
@@ -157,6 +199,7 @@ package cws_ref_model_pkg;
     int          fault_count;
     int          total_issue;
     string       errors      [        $];
+    bit          barrier;
 
     function new();
       for (int w = 0; w < NUM_WARPS; w++) warps[w] = new();
@@ -173,6 +216,7 @@ package cws_ref_model_pkg;
         warps[w].max_depth = 0;
         warps[w].faulted = 0;
         for (int r = 0; r < NUM_REGS; r++) warps[w].known[r] = '0;
+        barrier_clear(w, '0);
       end
       foreach (ctas[c]) ctas[c] = '{default: 0};
       fault_count = 0;
@@ -224,6 +268,7 @@ package cws_ref_model_pkg;
       m.faulted = 0;
       m.max_depth = 0;
       for (int r = 0; r < NUM_REGS; r++) m.known[r] = '0;
+      barrier_clear(w, mask);
       expect_event(w, EVT_LAUNCH, pc, 0);
       check_head(w);
       return LERR_NONE;
@@ -242,11 +287,16 @@ package cws_ref_model_pkg;
       warps[w].expected.push_back(e);
     endfunction
 
+    function bit ctrl_known(logic [OPCODE_W-1:0] opcode);
+      if (barrier) return opcode inside {CTRL_BRA, CTRL_EXIT, CTRL_BAR, CTRL_BSSY, CTRL_BSYNC};
+      return opcode inside {CTRL_BRA, CTRL_SSY, CTRL_SYNC, CTRL_EXIT, CTRL_BAR};
+    endfunction
+
     // Fault at issue of the next micro-op
     function int issue_fault(int w, uop_t u);
       cws_ref_warp m = warps[w];
       if (u.unit > UNIT_CTRL) return FAULT_BAD_UNIT;
-      if (u.unit == UNIT_CTRL && u.opcode > CTRL_BAR) return FAULT_BAD_CTRL;
+      if (u.unit == UNIT_CTRL && !ctrl_known(u.opcode)) return FAULT_BAD_CTRL;
       for (int i = 0; i < NUM_SRCS; i++) begin
         if (u.src_en[i] && u.src[i] != ZERO_REG && int'(u.src[i]) >= m.size) return FAULT_REG_RANGE;
       end
@@ -283,7 +333,7 @@ package cws_ref_model_pkg;
       for (int w = 0; w < NUM_WARPS; w++) begin
         if (warps[w].state == MW_WAITING && warps[w].cta == c) begin
           warps[w].state = MW_ACTIVE;
-          warps[w].pc = warps[w].bar_pc + 1;
+          warps[w].pc = warps[w].release_pc;
           expect_event(w, EVT_RESUME, warps[w].pc, 0);
           check_head(w);
         end
@@ -410,10 +460,223 @@ package cws_ref_model_pkg;
           end
         end
         CTRL_BAR: begin
-          m.state  = MW_WAITING;
-          m.bar_pc = u.pc;
+          m.state = MW_WAITING;
+          m.release_pc = u.pc + 1;
           ctas[m.cta].arrived++;
           evaluate_barrier(m.cta);
+        end
+        default: note($sformatf("model: warp %0d bad control opcode issued", w));
+      endcase
+    endfunction
+
+    // Barrier build: thread states, convergence barriers and regroup
+    function void barrier_clear(int w, lanes_t mask);
+      cws_ref_warp m = warps[w];
+      m.elected = 0;
+      for (int l = NUM_LANES - 1; l >= 0; l--) begin
+        m.thread_state[l] = mask[l] ? TS_ACTIVE : TS_EXITED;
+        m.thread_pc[l] = 0;
+        m.parked_at[l] = -1;
+        if (mask[l]) m.elected = l;
+      end
+      for (int n = 0; n < NUM_CBARRIERS; n++) begin
+        m.bar_valid[n] = 0;
+        m.bar_mask[n]  = '0;
+      end
+      m.slots = 0;
+      m.bar_groups = 0;
+      m.bar_used = '0;
+      m.max_valid = 0;
+      m.yields = 0;
+      m.elections = 0;
+      m.releases_by_bsync = 0;
+      m.releases_by_exit = 0;
+      m.arrival_groups.delete();
+      m.note = '0;
+    endfunction
+
+    function lanes_t threads_in(int w, thread_state_e s);
+      lanes_t mask = '0;
+      for (int l = 0; l < NUM_LANES; l++) mask[l] = warps[w].thread_state[l] == s;
+      return mask;
+    endfunction
+
+    // Threads of the group leave it in the given state at the given pc
+    function void group_to(int w, thread_state_e s, lanes_t lanes, int unsigned pc, int bar = -1);
+      cws_ref_warp m = warps[w];
+      for (int l = 0; l < NUM_LANES; l++) begin
+        if (!lanes[l]) continue;
+        m.thread_state[l] = s;
+        m.thread_pc[l] = pc;
+        m.parked_at[l] = bar;
+      end
+      m.active &= ~lanes;
+    endfunction
+
+    function lanes_t branch_taken(int w, uop_t u);
+      cws_ref_warp m = warps[w];
+      lanes_t taken;
+      if (!u.src_en[0]) return m.active;
+      if (u.src[0] == ZERO_REG) return '0;
+      for (int l = 0; l < NUM_LANES; l++) taken[l] = (m.regs[u.src[0]][l] != 0);
+      if ((m.active & ~m.known[u.src[0]]) != '0)
+        note($sformatf("model: warp %0d BRA at pc %0d reads an unwritten condition", w, u.pc));
+      return taken & m.active;
+    endfunction
+
+    // Election among the ready threads, starting after the last elected thread
+    function void elect(int w, bit yielded, int unsigned yield_pc);
+      cws_ref_warp m = warps[w];
+      lanes_t ready = threads_in(w, TS_READY);
+      lanes_t candidates = ready;
+      lanes_t group = '0;
+      int chosen = -1;
+      if (yielded) begin
+        lanes_t elsewhere = '0;
+        for (int l = 0; l < NUM_LANES; l++) elsewhere[l] = ready[l] && m.thread_pc[l] != yield_pc;
+        if (elsewhere != '0) candidates = elsewhere;
+        else m.note.yield_same_pc = 1'b1;
+      end
+      for (int i = 1; i <= NUM_LANES && chosen < 0; i++) begin
+        int l = (m.elected + i) % NUM_LANES;
+        if (candidates[l]) chosen = l;
+      end
+      if (chosen <= m.elected) m.note.election_wrap = 1'b1;
+      for (int l = 0; l < NUM_LANES; l++) begin
+        if (ready[l] && m.thread_pc[l] == m.thread_pc[chosen]) begin
+          group[l] = 1'b1;
+          m.thread_state[l] = TS_ACTIVE;
+        end
+      end
+      m.pc = m.thread_pc[chosen];
+      m.active = group;
+      m.elected = chosen;
+      m.slots = 0;
+      m.elections++;
+    endfunction
+
+    // Release, CTA arrival and election; p is the pc of the micro-op that ended the group
+    function void regroup(int w, int unsigned p, bit yielded = 0, int unsigned yield_pc = 0,
+                          bit by_bsync = 0, bit by_exit = 0);
+      cws_ref_warp m = warps[w];
+      lanes_t ready, waiting;
+
+      for (int n = 0; n < NUM_CBARRIERS; n++) begin
+        lanes_t parked = '0;
+        for (int l = 0; l < NUM_LANES; l++)
+        parked[l] = m.thread_state[l] == TS_PARKED && m.parked_at[l] == n;
+        if (parked == '0) continue;
+        if (m.bar_valid[n] && (m.bar_mask[n] & m.live & ~parked) != '0) continue;
+        for (int l = 0; l < NUM_LANES; l++) begin
+          if (parked[l]) begin
+            m.thread_state[l] = TS_READY;
+            m.parked_at[l] = -1;
+          end
+        end
+        m.bar_valid[n] = 0;
+        if (by_bsync) begin
+          m.note.release_by_bsync = 1'b1;
+          m.releases_by_bsync++;
+        end
+        if (by_exit) begin
+          m.note.release_by_exit = 1'b1;
+          m.releases_by_exit++;
+        end
+      end
+
+      ready = threads_in(w, TS_READY);
+      if (ready == '0) begin
+        waiting = threads_in(w, TS_WAITING);
+        if (waiting != m.live) begin
+          raise_fault(w, p, FAULT_DEADLOCK);
+          return;
+        end
+        for (int l = 0; l < NUM_LANES; l++) if (waiting[l]) m.thread_state[l] = TS_READY;
+        elect(w, 0, 0);
+        m.note.arrival = 1'b1;
+        if (m.bar_groups > 1) m.note.arrival_groups = 1'b1;
+        m.arrival_groups.push_back(m.bar_groups);
+        m.bar_groups = 0;
+        m.state = MW_WAITING;
+        m.release_pc = m.pc;
+        ctas[m.cta].arrived++;
+        evaluate_barrier(m.cta);
+        return;
+      end
+
+      elect(w, yielded, yield_pc);
+      resume(w, m.pc);
+    endfunction
+
+    // A group that would go on yields once its slot count has reached the limit
+    function void continue_at(int w, int unsigned next_pc, int unsigned p);
+      cws_ref_warp m = warps[w];
+      if (m.slots < SLOT_LIMIT) begin
+        resume(w, next_pc);
+        return;
+      end
+      m.note.yield = 1'b1;
+      m.yields++;
+      group_to(w, TS_READY, m.active, next_pc);
+      regroup(w, p, 1, next_pc);
+    endfunction
+
+    function void warp_exits(int w);
+      cws_ref_warp m = warps[w];
+      m.state = MW_DONE;
+      expect_event(w, EVT_EXIT, 0, 0);
+      warp_leaves_cta(w);
+    endfunction
+
+    function void barrier_ctrl(int w, uop_t u);
+      cws_ref_warp m = warps[w];
+      lanes_t taken;
+      int n = int'(u.barrier);
+      int valid;
+      // Only a launch with an empty mask leaves no live thread
+      if (m.live == '0) begin
+        warp_exits(w);
+        return;
+      end
+      case (u.opcode)
+        CTRL_BRA: begin
+          taken = branch_taken(w, u);
+          if (taken == m.active) continue_at(w, u.target, u.pc);
+          else if (taken == '0) continue_at(w, u.pc + 1, u.pc);
+          else begin
+            m.note.split = 1'b1;
+            group_to(w, TS_READY, m.active & ~taken, u.pc + 1);
+            group_to(w, TS_READY, taken, u.target);
+            regroup(w, u.pc);
+          end
+        end
+        CTRL_BSSY: begin
+          if (m.bar_valid[n] && (m.bar_mask[n] & m.live & ~m.active) != '0)
+            raise_fault(w, u.pc, FAULT_BARRIER_CLASH);
+          else begin
+            m.bar_valid[n] = 1;
+            m.bar_mask[n] = m.active;
+            m.bar_used[n] = 1'b1;
+            valid = 0;
+            foreach (m.bar_valid[i]) valid += m.bar_valid[i];
+            if (valid > m.max_valid) m.max_valid = valid;
+            continue_at(w, u.pc + 1, u.pc);
+          end
+        end
+        CTRL_BSYNC: begin
+          group_to(w, TS_PARKED, m.active, u.pc + 1, n);
+          regroup(w, u.pc, 0, 0, 1, 0);
+        end
+        CTRL_BAR: begin
+          m.bar_groups++;
+          group_to(w, TS_WAITING, m.active, u.pc + 1);
+          regroup(w, u.pc);
+        end
+        CTRL_EXIT: begin
+          m.live &= ~m.active;
+          group_to(w, TS_EXITED, m.active, 0);
+          if (m.live == '0) warp_exits(w);
+          else regroup(w, u.pc, 0, 0, 0, 1);
         end
         default: note($sformatf("model: warp %0d bad control opcode issued", w));
       endcase
@@ -505,6 +768,8 @@ package cws_ref_model_pkg;
       u = m.prog.get(pc);
       m.issue_count++;
       total_issue++;
+      m.note = '0;
+      if (m.slots < SLOT_LIMIT) m.slots++;
       op = new();
       op.warp = w;
       op.pc = pc;
@@ -513,7 +778,8 @@ package cws_ref_model_pkg;
       op.issue_cycle = cycle;
       if (u.unit == UNIT_CTRL) begin
         m.pc = pc + 1;
-        exec_ctrl(w, u);
+        if (barrier) barrier_ctrl(w, u);
+        else exec_ctrl(w, u);
       end else begin
         m.pc = pc + 1;
         exec_unit(w, op);

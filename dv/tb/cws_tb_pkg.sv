@@ -70,10 +70,20 @@ package cws_tb_pkg;
     return u;
   endfunction
 
+  // Divergent region under construction
+  class cws_region;
+    int          barrier;
+    int unsigned open_at;
+    int unsigned branch_at;
+    int unsigned skip_at;
+    int unsigned top;
+  endclass
+
   // Program builder with labels resolved by the caller
   class cws_builder;
-    cws_program  prog;
-    int unsigned pc;
+    static div_build_e build = DIV_STACK;
+    cws_program        prog;
+    int unsigned       pc;
 
     function new(int unsigned start = 0);
       prog = new();
@@ -130,9 +140,10 @@ package cws_tb_pkg;
       return emit(make_op(UNIT_LSU, LSU_ST, -1, addr, data, -1, imm));
     endfunction
 
-    function int unsigned ctrl(int op, int cond = -1, int unsigned target = 0);
+    function int unsigned ctrl(int op, int cond = -1, int unsigned target = 0, int barrier = 0);
       uop_t u = make_op(UNIT_CTRL, op, -1, cond);
-      u.target = target;
+      u.target  = target;
+      u.barrier = CBAR_W'(barrier);
       return emit(u);
     endfunction
 
@@ -146,6 +157,61 @@ package cws_tb_pkg;
 
     function int unsigned sync();
       return ctrl(CTRL_SYNC);
+    endfunction
+
+    function int unsigned bssy(int n);
+      return ctrl(CTRL_BSSY, -1, 0, n);
+    endfunction
+
+    function int unsigned bsync(int n);
+      return ctrl(CTRL_BSYNC, -1, 0, n);
+    endfunction
+
+    // If/else region in the form of the build
+    // The not-taken path follows if_begin and the taken path follows
+    // if_else. The stack build ends each path with SYNC. The barrier build
+    // sends the not-taken path over the taken one to BSYNC n.
+    function cws_region if_begin(int cond, int n);
+      cws_region r = new();
+      r.barrier   = n;
+      r.open_at   = (build == DIV_BARRIER) ? bssy(n) : ssy(0);
+      r.branch_at = bra(cond, 0);
+      return r;
+    endfunction
+
+    function void if_else(cws_region r);
+      if (build == DIV_BARRIER) r.skip_at = bra(-1, 0);
+      else void'(sync());
+      patch(r.branch_at, pc);
+    endfunction
+
+    // A taken path that ends in EXIT needs no SYNC in the stack build
+    function void if_end(cws_region r, bit taken_path_exits = 0);
+      if (build == DIV_BARRIER) begin
+        patch(r.skip_at, pc);
+        void'(bsync(r.barrier));
+      end else begin
+        if (!taken_path_exits) void'(sync());
+        patch(r.open_at, pc);
+      end
+    endfunction
+
+    // Loop region: the body follows loop_begin, loop_end branches back on cond
+    function cws_region loop_begin(int n);
+      cws_region r = new();
+      r.barrier = n;
+      r.open_at = (build == DIV_BARRIER) ? bssy(n) : ssy(0);
+      r.top = pc;
+      return r;
+    endfunction
+
+    function void loop_end(cws_region r, int cond);
+      void'(bra(cond, r.top));
+      if (build == DIV_BARRIER) void'(bsync(r.barrier));
+      else begin
+        void'(sync());
+        patch(r.open_at, pc);
+      end
     endfunction
 
     function int unsigned bar();

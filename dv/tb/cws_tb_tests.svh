@@ -34,35 +34,29 @@ task automatic test_div_mem();
   start_clean();
   for (int w = 0; w < 8; w++) begin
     cws_builder b = new();
-    int unsigned ssy_at, bra_at, ssy2_at, bra2_at;
+    cws_region outer, inner;
     prologue(b, w, 12);
     for (int i = 0; i < 8; i++) void'(b.store(1, 2 + i, 32 * i));
     lane_bit(b, 12, w % 5, 13);
     lane_bit(b, 14, (w + 2) % 5, 13);
-    ssy_at = b.ssy(0);
-    bra_at = b.bra(12, 0);
+    outer = b.if_begin(12, 0);
     void'(b.load(15, 1, 32 * 2));
     void'(b.sfu(SFU_MIX, 16, 15));
     void'(b.store(1, 16, 32 * 3));
-    ssy2_at = b.ssy(0);
-    bra2_at = b.bra(14, 0);
+    inner = b.if_begin(14, 1);
     void'(b.load(17, 1, 32 * 3));
     void'(b.sfu(SFU_POPC, 18, 17));
-    void'(b.sync());
-    b.patch(bra2_at, b.pc);
+    b.if_else(inner);
     void'(b.sfu(SFU_REV, 18, 16));
     void'(b.store(1, 18, 32 * 4));
-    void'(b.sync());
-    b.patch(ssy2_at, b.pc);
-    void'(b.sync());
-    b.patch(bra_at, b.pc);
+    b.if_end(inner);
+    b.if_else(outer);
     void'(b.load(15, 1, 32 * 5));
     void'(b.sfu(SFU_REV, 16, 15));
     void'(b.fma(17, 16, 15, 2));
     void'(b.store(1, 17, 32 * 2));
     void'(b.load(18, 1, 32 * 4));
-    void'(b.sync());
-    b.patch(ssy_at, b.pc);
+    b.if_end(outer);
     void'(b.alu(ALU_ADD, 19, 15, 16));
     void'(b.load(20, 1, 32 * 2));
     b.dump_and_exit(1, 0, 21);
@@ -140,8 +134,11 @@ task automatic test_war_stalled();
 endtask
 
 // Nested forward divergence, two entries per level, with uniform branches
-function automatic void nest_level(cws_builder b, int level, int levels);
-  int unsigned ssy_at, bra_at, then_at, skip_at;
+// Region node k (the root is 1, the children of k are 2k and 2k + 1) uses
+// convergence barrier k - 1, so sibling regions never share a barrier.
+function automatic void nest_level(cws_builder b, int level, int levels, int node = 1);
+  cws_region   r;
+  int unsigned skip_at;
   if (level == levels) begin
     void'(b.alu(ALU_ADD, 20, 20, 0));
     // Uniform taken, uniform not taken and unconditional branches
@@ -156,17 +153,13 @@ function automatic void nest_level(cws_builder b, int level, int levels);
     void'(b.alu(ALU_XOR, 22, 20, 21));
     return;
   end
-  ssy_at = b.ssy(0);
-  bra_at = b.bra(10 + level, 0);
+  r = b.if_begin(10 + level, node - 1);
   void'(b.alu(ALU_ADDI, 20, 20, -1, -1, 32'h10 << level));
-  nest_level(b, level + 1, levels);
-  void'(b.sync());
-  then_at = b.pc;
-  b.patch(bra_at, then_at);
+  nest_level(b, level + 1, levels, 2 * node);
+  b.if_else(r);
   void'(b.alu(ALU_ADDI, 20, 20, -1, -1, 32'h1000 << level));
-  nest_level(b, level + 1, levels);
-  void'(b.sync());
-  b.patch(ssy_at, b.pc);
+  nest_level(b, level + 1, levels, 2 * node + 1);
+  b.if_end(r);
   void'(b.alu(ALU_ADDI, 23, 20, -1, -1, level));
 endfunction
 
@@ -182,12 +175,28 @@ task automatic test_nested_div();
     void'(b.movi(21, 0));
     void'(b.movi(22, 0));
     void'(b.movi(23, 0));
+    // The barrier build wraps the regions in barrier 15, so all 16 are used
+    if (BUILD == DIV_BARRIER) void'(b.bssy(NUM_CBARRIERS - 1));
     nest_level(b, 0, 4);
+    if (BUILD == DIV_BARRIER) void'(b.bsync(NUM_CBARRIERS - 1));
     b.dump_and_exit(1, 0, 24);
     launch(w, b.prog, masks[w]);
   end
   final_checks();
-  if (model.warps[0].max_depth != STACK_DEPTH)
+  // The last mask has two threads, which stop diverging below the first level
+  if (BUILD == DIV_BARRIER) begin
+    for (int w = 0; w < 4; w++) begin
+      $display("INFO warp %0d used barriers %04h, at most %0d valid at once", w,
+               model.warps[w].bar_used, model.warps[w].max_valid);
+      if (w < 3 && model.warps[w].bar_used != '1)
+        fail($sformatf(
+             "nested: warp %0d used barriers %04h, test meant all %0d",
+             w,
+             model.warps[w].bar_used,
+             NUM_CBARRIERS
+             ));
+    end
+  end else if (model.warps[0].max_depth != STACK_DEPTH)
     fail($sformatf(
          "nested: stack reached %0d entries, test meant %0d", model.warps[0].max_depth, STACK_DEPTH
          ));
@@ -198,30 +207,25 @@ task automatic test_partial_exit();
   start_clean();
   for (int w = 0; w < 4; w++) begin
     cws_builder b = new();
-    int unsigned ssy_at, bra_at, ssy2_at, bra2_at;
+    cws_region outer, inner;
     prologue(b, w, 10);
     lane_bit(b, 10, w, 14);
     lane_bit(b, 11, (w + 1) % 5, 14);
-    ssy_at = b.ssy(0);
-    bra_at = b.bra(10, 0);
+    outer = b.if_begin(10, 0);
     // Not taken: nested region whose taken lanes exit
     void'(b.alu(ALU_ADDI, 12, 0, -1, -1, 32'h300));
-    ssy2_at = b.ssy(0);
-    bra2_at = b.bra(11, 0);
+    inner = b.if_begin(11, 1);
     void'(b.alu(ALU_ADDI, 13, 12, -1, -1, 5));
-    void'(b.sync());
-    b.patch(bra2_at, b.pc);
+    b.if_else(inner);
     void'(b.store(1, 12, 32'h400));
     void'(b.exit_op());
-    b.patch(ssy2_at, b.pc);
+    b.if_end(inner, 1);
     void'(b.alu(ALU_ADD, 13, 13, 12));
-    void'(b.sync());
     // Taken lanes exit at once when w is odd
-    b.patch(bra_at, b.pc);
+    b.if_else(outer);
     void'(b.alu(ALU_ADDI, 12, 0, -1, -1, 32'h700));
     if (w % 2 == 1) void'(b.exit_op());
-    void'(b.sync());
-    b.patch(ssy_at, b.pc);
+    b.if_end(outer);
     void'(b.alu(ALU_ADD, 14, 12, 0));
     b.dump_and_exit(1, 0, 16);
     launch(w, b.prog);
@@ -229,12 +233,54 @@ task automatic test_partial_exit();
   final_checks();
 endtask
 
+// Barrier build: three groups of one warp reach three different BARs one after another
+function automatic cws_program bar_diverged_groups(int w);
+  cws_builder b = new();
+  cws_region outer, inner;
+  prologue(b, w, 10);
+  lane_bit(b, 10, 1, 14);
+  lane_bit(b, 17, 3, 14);
+  void'(b.alu(ALU_ADDI, 3, 0, -1, -1, DATA_REGION + ((w + 1) % 4) * WARP_STRIDE));
+  outer = b.if_begin(10, 0);
+  void'(b.alu(ALU_ADDI, 11, 0, -1, -1, 32'h900));
+  inner = b.if_begin(17, 1);
+  void'(b.alu(ALU_ADDI, 12, 0, -1, -1, 32'h6000 + w));
+  void'(b.store(1, 12, 32'h300));
+  void'(b.bar());
+  void'(b.load(13, 3, 32'h300));
+  b.if_else(inner);
+  void'(b.alu(ALU_ADDI, 12, 0, -1, -1, 32'h7000 + w));
+  void'(b.sfu(SFU_MIX, 12, 12));
+  void'(b.store(1, 12, 32'h300));
+  void'(b.bar());
+  void'(b.load(13, 3, 32'h300));
+  void'(b.alu(ALU_ADD, 15, 13, 12));
+  b.if_end(inner);
+  b.if_else(outer);
+  void'(b.alu(ALU_ADDI, 12, 0, -1, -1, 32'h5000 + w));
+  void'(b.store(1, 12, 32'h300));
+  void'(b.bar());
+  void'(b.load(13, 3, 32'h300));
+  void'(b.sfu(SFU_POPC, 15, 13));
+  b.if_end(outer);
+  void'(b.alu(ALU_ADD, 16, 13, 11));
+  void'(b.bar());
+  b.dump_and_exit(1, 0, 18);
+  return b.prog;
+endfunction
+
 // CTA barrier reached on one path of diverged warps, data exchanged across it
+// In the barrier build every group must reach a BAR before the warp arrives,
+// so there each path of the divergent regions has its own BAR.
 task automatic test_bar_diverged();
   start_clean();
   for (int w = 0; w < 4; w++) begin
     cws_builder b = new();
     int unsigned ssy_at, bra_at;
+    if (BUILD == DIV_BARRIER) begin
+      launch(w, bar_diverged_groups(w), w == 3 ? 32'h7FFF_FFFE : '1, 0, 4);
+      continue;
+    end
     prologue(b, w, 10);
     lane_bit(b, 10, 1, 14);
     void'(b.alu(ALU_ADDI, 3, 0, -1, -1, DATA_REGION + ((w + 1) % 4) * WARP_STRIDE));
@@ -256,6 +302,14 @@ task automatic test_bar_diverged();
     launch(w, b.prog, '1, 0, 4);
   end
   final_checks();
+  if (BUILD == DIV_BARRIER) begin
+    for (int w = 0; w < 4; w++) begin
+      int groups[$] = model.warps[w].arrival_groups;
+      $display("INFO warp %0d: groups at each arrival %p", w, groups);
+      if (groups.size() != 2 || groups[0] != 3)
+        fail($sformatf("cta: warp %0d arrived with groups %p, test meant 3 then 1", w, groups));
+    end
+  end
 endtask
 
 // Throughput kernels: independent two-source ALU or three-source FMA work
@@ -828,21 +882,18 @@ task automatic test_loop_exit();
   start_clean();
   for (int w = 0; w < 4; w++) begin
     cws_builder b = new();
-    int unsigned ssy_at, top;
+    cws_region  loop;
     prologue(b, w, 8);
     void'(b.movi(5, 0));
     void'(b.alu(ALU_ADDI, 8, 0, -1, -1, 1 + w % 2));
-    ssy_at = b.ssy(0);
-    top = b.pc;
+    loop = b.loop_begin(0);
     void'(b.alu(ALU_ADDI, 5, 5, -1, -1, 1));
     void'(b.sfu(SFU_MIX, 6, 6));
     void'(b.load(9, 1, 32'h20));
     void'(b.alu(ALU_ADD, 9, 9, 6));
     void'(b.store(1, 9, 32'h20));
     void'(b.alu(ALU_SLT, 7, 5, 8));
-    void'(b.bra(7, top));
-    void'(b.sync());
-    b.patch(ssy_at, b.pc);
+    b.loop_end(loop, 7);
     b.dump_and_exit(1, 0, 10);
     launch(w, b.prog);
   end
@@ -897,6 +948,31 @@ task automatic expect_fault(int w, cws_program p, int cause, int unsigned pc, in
   apb_expect(ADDR_FAULT_COUNT, 0);
 endtask
 
+// Barrier build: the odd lanes, elected first, run BSSY 0 again while the even lanes are ready
+function automatic int unsigned clash_code(cws_builder b);
+  int unsigned at;
+  lane_bit(b, 8, 0, 9);
+  void'(b.bssy(0));
+  at = b.bra(8, 0);
+  void'(b.exit_op());
+  b.patch(at, b.pc);
+  return b.bssy(0);
+endfunction
+
+// Barrier build: the odd lanes park at BSYNC 0, then the even lanes at BSYNC 1
+function automatic int unsigned deadlock_code(cws_builder b);
+  int unsigned at, fault_pc;
+  lane_bit(b, 8, 0, 9);
+  void'(b.bssy(0));
+  void'(b.bssy(1));
+  at = b.bra(8, 0);
+  fault_pc = b.bsync(1);
+  void'(b.exit_op());
+  b.patch(at, b.pc);
+  void'(b.bsync(0));
+  return fault_pc;
+endfunction
+
 task automatic test_fault_causes();
   cws_builder b;
   uop_t u;
@@ -925,9 +1001,13 @@ task automatic test_fault_causes();
     void'(b.exit_op());
     expect_fault(2, b.prog, FAULT_BAD_UNIT, at, 1);
   end
-  // Unknown control opcodes, including the barrier-build ones
+  // Unknown control opcodes, including those of the other build
   for (int k = 0; k < 4; k++) begin
     logic [7:0] ops[4] = '{CTRL_BSSY, CTRL_BSYNC, 8'd9, 8'd255};
+    if (BUILD == DIV_BARRIER) begin
+      ops[0] = CTRL_SSY;
+      ops[1] = CTRL_SYNC;
+    end
     b = new();
     prologue(b, 3, 8);
     u  = make_op(UNIT_CTRL, ops[k], -1, 100);
@@ -941,6 +1021,20 @@ task automatic test_fault_causes();
   at = b.lane(0);
   void'(b.exit_op());
   expect_fault(4, b.prog, FAULT_REG_RANGE, at, 1, 0);
+  if (BUILD == DIV_BARRIER) begin
+    b = new();
+    prologue(b, 5, 8);
+    at = clash_code(b);
+    void'(b.exit_op());
+    expect_fault(5, b.prog, FAULT_BARRIER_CLASH, at, 1);
+    b = new();
+    prologue(b, 6, 8);
+    at = deadlock_code(b);
+    void'(b.exit_op());
+    expect_fault(6, b.prog, FAULT_DEADLOCK, at, 1);
+    final_checks();
+    return;
+  end
   // SYNC on an empty stack
   b = new();
   prologue(b, 5, 8);
@@ -1078,7 +1172,8 @@ task automatic test_apb_regs();
     fail($sformatf("apb: CYCLE_COUNT %0d in cycle %0d after reset", data, c0 - reset_end_cycle));
   apb_expect(ADDR_ID, BLOCK_ID);
   apb_expect(ADDR_CONFIG,
-             NUM_WARPS | (NUM_LANES << 8) | (NUM_BANKS << 16) | (NUM_COLLECTORS << 20) | (0 << 24),
+             NUM_WARPS | (NUM_LANES << 8) | (NUM_BANKS << 16) | (NUM_COLLECTORS << 20)
+             | (int'(BUILD) << 24),
              32'h01FF_FFFF);
   apb_expect(ADDR_POLICY, 0, 32'h1);
   apb_expect(ADDR_LAUNCH_ERR, 0, 32'h0000_0FF1);
@@ -1179,42 +1274,72 @@ function automatic void rand_ops(cws_builder b, cws_rng r, int count, int regs);
   end
 endfunction
 
+// Regions of the block at node k (the top block is 1, the blocks inside a
+// region of block k are 2k and 2k + 1) use one convergence barrier. Regions
+// that can be live together are then on different barriers, and regions
+// that follow each other in one block are released before the next begins.
+int rand_barrier_base;
+int rand_exits_left;
+
+function automatic int rand_barrier(int node);
+  return (rand_barrier_base + node - 1) % NUM_CBARRIERS;
+endfunction
+
 function automatic void rand_block(cws_builder b, cws_rng r, int depth, int budget, int regs,
-                                   bit in_loop);
+                                   bit in_loop, int node = 1);
   while (budget > 0) begin
     int pick = r.range(0, 99);
     if (pick < 12 && depth < 3) begin
-      int unsigned ssy_at, bra_at;
+      cws_region region;
       if (r.percent(50)) lane_bit(b, 2, r.range(0, 4), 2);
       else void'(b.alu(ALU_SLT, 2, r.range(0, regs - 1), r.range(0, regs - 1)));
-      ssy_at = b.ssy(0);
-      bra_at = b.bra(2, 0);
-      rand_block(b, r, depth + 1, r.range(1, 8), regs, in_loop);
-      void'(b.sync());
-      b.patch(bra_at, b.pc);
-      rand_block(b, r, depth + 1, r.range(1, 8), regs, in_loop);
-      void'(b.sync());
-      b.patch(ssy_at, b.pc);
+      region = b.if_begin(2, rand_barrier(node));
+      rand_block(b, r, depth + 1, r.range(1, 8), regs, in_loop, 2 * node);
+      b.if_else(region);
+      rand_block(b, r, depth + 1, r.range(1, 8), regs, in_loop, 2 * node + 1);
+      b.if_end(region);
       budget -= 6;
     end else if (pick < 17 && depth < 3 && !in_loop) begin
-      int unsigned ssy_at, top;
+      cws_region loop;
       void'(b.movi(3, 0));
       void'(b.alu(ALU_ADDI, 4, 0, -1, -1, 1));
       void'(b.movi(2, 3));
       void'(b.alu(ALU_AND, 4, 4, 2));
       void'(b.alu(ALU_ADDI, 4, 4, -1, -1, 1));
-      ssy_at = b.ssy(0);
-      top = b.pc;
-      rand_block(b, r, depth + 1, r.range(1, 6), regs, 1);
+      loop = b.loop_begin(rand_barrier(node));
+      rand_block(b, r, depth + 1, r.range(1, 6), regs, 1, 2 * node);
       void'(b.alu(ALU_ADDI, 3, 3, -1, -1, 1));
       void'(b.alu(ALU_SLT, 2, 3, 4));
-      void'(b.bra(2, top));
-      void'(b.sync());
-      b.patch(ssy_at, b.pc);
+      b.loop_end(loop, 2);
       budget -= 8;
     end else if (pick < 19 && depth == 0) begin
       void'(b.bar());
       budget--;
+    end else if (cws_builder::build == DIV_BARRIER && pick >= 96 && depth < 3
+                 && rand_exits_left > 0) begin
+      // Lanes below a random count exit inside a region of their own
+      cws_region region;
+      rand_exits_left--;
+      void'(b.movi(2, r.range(1, 8)));
+      void'(b.alu(ALU_SLT, 2, 0, 2));
+      region = b.if_begin(2, rand_barrier(node));
+      rand_ops(b, r, r.range(1, 3), regs);
+      b.if_else(region);
+      void'(b.exit_op());
+      b.if_end(region, 1);
+      budget -= 6;
+    end else if (cws_builder::build == DIV_BARRIER && pick >= 91) begin
+      // Uniform branch over a few operations: taken, not taken, R255 or unconditional
+      int kind = r.range(0, 3);
+      int n = r.range(1, 3);
+      int unsigned at;
+      if (kind < 2) begin
+        void'(b.movi(2, 1 - kind));
+        at = b.bra(2, 0);
+      end else at = b.bra(kind == 2 ? int'(ZERO_REG) : -1, 0);
+      rand_ops(b, r, n, regs);
+      b.patch(at, b.pc);
+      budget -= n + 2;
     end else begin
       int n = r.range(1, 4);
       rand_ops(b, r, n, regs);
@@ -1228,6 +1353,13 @@ function automatic cws_program rand_program(int w, int length, int size_steps, i
   cws_builder b = new(start);
   cws_rng r = new(seed * 7919 + w * 104729 + start);
   int regs = size_steps * ALLOC_STEP;
+  if (cws_builder::build == DIV_BARRIER) begin
+    rand_barrier_base = r.range(0, NUM_CBARRIERS - 1);
+    rand_exits_left   = 1;
+  end else begin
+    rand_barrier_base = 0;
+    rand_exits_left   = 0;
+  end
   void'(b.lane(0));
   void'(b.alu(ALU_ADDI, 1, 0, -1, -1, DATA_REGION + w * WARP_STRIDE));
   for (int i = 2; i < regs; i++) void'(b.movi(i, r.next()));
@@ -1242,6 +1374,9 @@ function automatic cws_program rand_program(int w, int length, int size_steps, i
       default: begin
         u.unit   = UNIT_CTRL;
         u.opcode = 8'(r.range(5, 255));
+        // BSSY and BSYNC are valid in the barrier build, SSY and SYNC are not
+        if (cws_builder::build == DIV_BARRIER && u.opcode == CTRL_BSSY) u.opcode = CTRL_SSY;
+        if (cws_builder::build == DIV_BARRIER && u.opcode == CTRL_BSYNC) u.opcode = CTRL_SYNC;
       end
     endcase
     void'(b.emit(u));
@@ -1828,10 +1963,21 @@ function automatic cws_program faulting(int w, int kind, output int unsigned pc,
       cause = FAULT_REG_RANGE;
     end
     3: begin
-      pc = b.sync();
-      cause = FAULT_STACK_UNDER;
+      if (BUILD == DIV_BARRIER) begin
+        pc = clash_code(b);
+        cause = FAULT_BARRIER_CLASH;
+      end else begin
+        pc = b.sync();
+        cause = FAULT_STACK_UNDER;
+      end
     end
     default: begin
+      if (BUILD == DIV_BARRIER) begin
+        pc = deadlock_code(b);
+        void'(b.exit_op());
+        cause = FAULT_DEADLOCK;
+        return b.prog;
+      end
       lane_bit(b, 8, 0, 9);
       void'(b.bra(8, b.pc + 2));
       void'(b.exit_op());
@@ -1907,6 +2053,42 @@ task automatic test_launch_err_first();
   final_checks();
 endtask
 
+// Control opcodes of the other build fault at issue, alone and on one path of a region
+task automatic test_other_build_ctrl();
+  logic [7:0] ops[2] = '{CTRL_BSSY, CTRL_BSYNC};
+  cws_builder b;
+  cws_region region;
+  int unsigned at;
+  if (BUILD == DIV_BARRIER) begin
+    ops[0] = CTRL_SSY;
+    ops[1] = CTRL_SYNC;
+  end
+  start_clean();
+  for (int k = 0; k < 2; k++) begin
+    b = new();
+    prologue(b, k, 8);
+    void'(b.alu(ALU_ADD, 8, 2, 3));
+    at = b.emit(make_op(UNIT_CTRL, ops[k], -1));
+    void'(b.exit_op());
+    expect_fault(k, b.prog, FAULT_BAD_CTRL, at, 1);
+  end
+  // The odd lanes take the branch and run first in both builds
+  for (int k = 0; k < 2; k++) begin
+    b = new();
+    prologue(b, 2 + k, 8);
+    lane_bit(b, 8, 0, 9);
+    region = b.if_begin(8, 0);
+    void'(b.alu(ALU_ADD, 10, 2, 3));
+    b.if_else(region);
+    void'(b.alu(ALU_ADD, 11, 2, 3));
+    at = b.emit(make_op(UNIT_CTRL, ops[k], -1));
+    b.if_end(region);
+    b.dump_and_exit(1, 0, 12);
+    expect_fault(2 + k, b.prog, FAULT_BAD_CTRL, at, 1);
+  end
+  final_checks();
+endtask
+
 // One process per test keeps each simulator function small
 string test_names[] = '{
     "smoke",
@@ -1951,7 +2133,8 @@ string test_names[] = '{
     "policy_switch_timing",
     "warp_status_states",
     "fault_count_and_clear",
-    "launch_err_first_cause"
+    "launch_err_first_cause",
+    "other_build_ctrl_faults"
 };
 
 initial begin
@@ -2294,6 +2477,14 @@ initial begin
   wait (tests_started);
   if (test_name == "launch_err_first_cause") begin
     test_launch_err_first();
+    end_test();
+  end
+end
+
+initial begin
+  wait (tests_started);
+  if (test_name == "other_build_ctrl_faults") begin
+    test_other_build_ctrl();
     end_test();
   end
 end

@@ -5,6 +5,13 @@ module tb_top;
   import cws_ref_model_pkg::*;
   import cws_tb_pkg::*;
 
+  // Divergence build under test
+`ifdef CWS_DIV_BARRIER
+  localparam div_build_e BUILD = DIV_BARRIER;
+`else
+  localparam div_build_e BUILD = DIV_STACK;
+`endif
+
   // Clock and reset
   logic clk;
   logic rst_n;
@@ -65,7 +72,7 @@ module tb_top;
   trace_t                     trace;
 
   cws_top #(
-      .DIVERGENCE(DIV_STACK)
+      .DIVERGENCE(BUILD)
   ) u_dut (
       .i_clk             (clk),
       .i_rst_n           (rst_n),
@@ -199,6 +206,13 @@ module tb_top;
     logic [NUM_STALL_CAUSES-1:0] stall_alone;
     logic [NUM_STALL_CAUSES-1:0] stall_over_lower;
     logic                        fault_clear_after_several;
+    logic                        barrier_split;
+    logic                        barrier_release_by_bsync;
+    logic                        barrier_release_by_exit;
+    logic                        barrier_yield;
+    logic                        barrier_yield_same_pc;
+    logic                        barrier_election_wrap;
+    logic                        barrier_arrival_groups;
   } cover_pulse_t;
 
   // Held dispatch runs and event runs that count as long
@@ -339,6 +353,8 @@ module tb_top;
     bit is_ctrl = v.in_program && v.uop.unit == UNIT_CTRL;
     bit is_bar = is_ctrl && v.uop.opcode == CTRL_BAR;
     bit is_exit = is_ctrl && v.uop.opcode == CTRL_EXIT;
+    // In the barrier build only the last group to reach BAR makes the warp arrive
+    bit arrives = model.barrier ? m.note.arrival : is_bar;
     if (is_ctrl && v.uop.opcode == CTRL_BRA) begin
       if (!v.uop.src_en[0]) cover_next.branch_unconditional = 1'b1;
       else if (v.uop.src[0] == ZERO_REG) cover_next.branch_r255 = 1'b1;
@@ -352,10 +368,21 @@ module tb_top;
     if (is_bar && v.cta_partial) cover_next.bar_before_cta_launched = 1'b1;
 
     // A release clears the arrival count of the warp's CTA
-    if (model.ctas[v.cta].arrived == 0 && (v.arrived > 0 || is_bar)) begin
-      if (is_bar) cover_next.release_by_arrival = 1'b1;
+    if (model.ctas[v.cta].arrived == 0 && (v.arrived > 0 || arrives)) begin
+      if (arrives) cover_next.release_by_arrival = 1'b1;
       else if (m.faulted && !v.faulted) cover_next.release_by_fault = 1'b1;
       else if (is_exit) cover_next.release_by_exit = 1'b1;
+    end
+
+    // Regroups of the barrier build
+    if (model.barrier) begin
+      cover_next.barrier_split = m.note.split;
+      cover_next.barrier_release_by_bsync = m.note.release_by_bsync;
+      cover_next.barrier_release_by_exit = m.note.release_by_exit;
+      cover_next.barrier_yield = m.note.yield;
+      cover_next.barrier_yield_same_pc = m.note.yield_same_pc;
+      cover_next.barrier_election_wrap = m.note.election_wrap;
+      cover_next.barrier_arrival_groups = m.note.arrival_groups;
     end
 
     // Every warp issued since the last POLICY write or the last such round
@@ -937,6 +964,7 @@ module tb_top;
   endtask
 
   `include "cws_tb_tests.svh"
+  `include "cws_tb_barrier_tests.svh"
 
   // Test selection
   initial begin
@@ -984,6 +1012,8 @@ module tb_top;
     verbose = $test$plusargs("verbose");
     rng = new(seed);
     model = new();
+    model.barrier = BUILD == DIV_BARRIER;
+    cws_builder::build = BUILD;
     fe = new(rng.next());
     alu_port = new(ALU_LATENCY, 0, rng.next());
     fma_port = new(FMA_LATENCY, 1, rng.next());
@@ -992,7 +1022,7 @@ module tb_top;
     reset_stats();
     env_ready = 1'b1;
     do_reset(5);
-    if (!(test_name inside {test_names})) begin
+    if (!(test_name inside {test_names, barrier_test_names})) begin
       fail($sformatf("unknown test %s", test_name));
       end_test();
     end
@@ -1060,15 +1090,6 @@ module tb_top;
   c_fault_bad_ctrl :
   cover property (@(posedge clk) disable iff (!rst_n)
       event_valid && event_out.kind == EVT_FAULT && event_out.cause == FAULT_BAD_CTRL);
-  c_fault_stack_over :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      event_valid && event_out.kind == EVT_FAULT && event_out.cause == FAULT_STACK_OVER);
-  c_fault_stack_under :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      event_valid && event_out.kind == EVT_FAULT && event_out.cause == FAULT_STACK_UNDER);
-  c_fault_orphan_sync :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      event_valid && event_out.kind == EVT_FAULT && event_out.cause == FAULT_ORPHAN_SYNC);
 
   // Divergence and barriers, from the model
   c_branch_divergent_forward :
@@ -1083,8 +1104,6 @@ module tb_top;
   cover property (@(posedge clk) disable iff (!rst_n) cover_pulse.branch_unconditional);
   c_branch_r255 :
   cover property (@(posedge clk) disable iff (!rst_n) cover_pulse.branch_r255);
-  c_stack_full :
-  cover property (@(posedge clk) disable iff (!rst_n) cover_pulse.stack_full);
   c_exit_partial :
   cover property (@(posedge clk) disable iff (!rst_n) cover_pulse.exit_partial);
   c_bar_before_cta_launched :
@@ -1095,6 +1114,45 @@ module tb_top;
   cover property (@(posedge clk) disable iff (!rst_n) cover_pulse.release_by_exit);
   c_release_by_fault :
   cover property (@(posedge clk) disable iff (!rst_n) cover_pulse.release_by_fault);
+
+  // Stack build only
+`ifndef CWS_DIV_BARRIER
+  c_fault_stack_over :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      event_valid && event_out.kind == EVT_FAULT && event_out.cause == FAULT_STACK_OVER);
+  c_fault_stack_under :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      event_valid && event_out.kind == EVT_FAULT && event_out.cause == FAULT_STACK_UNDER);
+  c_fault_orphan_sync :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      event_valid && event_out.kind == EVT_FAULT && event_out.cause == FAULT_ORPHAN_SYNC);
+  c_stack_full :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_pulse.stack_full);
+`endif
+
+  // Barrier build only, regroups from the model
+`ifdef CWS_DIV_BARRIER
+  c_fault_deadlock :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      event_valid && event_out.kind == EVT_FAULT && event_out.cause == FAULT_DEADLOCK);
+  c_fault_barrier_clash :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      event_valid && event_out.kind == EVT_FAULT && event_out.cause == FAULT_BARRIER_CLASH);
+  c_barrier_split :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_pulse.barrier_split);
+  c_barrier_release_by_bsync :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_pulse.barrier_release_by_bsync);
+  c_barrier_release_by_exit :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_pulse.barrier_release_by_exit);
+  c_barrier_yield :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_pulse.barrier_yield);
+  c_barrier_yield_same_pc :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_pulse.barrier_yield_same_pc);
+  c_barrier_election_wrap :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_pulse.barrier_election_wrap);
+  c_barrier_arrival_groups :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_pulse.barrier_arrival_groups);
+`endif
 
   // Launch refusals and APB errors
   c_launch_refused_busy :
