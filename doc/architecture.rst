@@ -52,7 +52,7 @@ the whole block.
 Three sources per micro-op, eight scoreboard entries per warp, four
 write-buffer entries per bank, an ALU latency of 4 and an FMA latency of 6 are
 fixed. The top parameter ``DIVERGENCE`` selects the stack build or the barrier
-build. Only the stack build exists today.
+build.
 
 Units
 -----
@@ -96,11 +96,17 @@ Units
        single register-file write per cycle, and per-warp in-flight counts.
    * - ``cws_div_stack``
      - The stack build's divergence unit.
+   * - ``cws_div_barrier``
+     - The barrier build's divergence unit: per-thread states, convergence
+       barriers, the regroup sequencer and the slot count.
+   * - ``cws_div_barrier_elect``
+     - The barrier build's group election in three pipelined steps.
    * - ``cws_apb_regs``
      - The APB4 register block.
    * - ``cws_sram_1rw``
-     - The RAM wrapper. Arrays over 4,096 bits become ASAP7 macros, smaller
-       ones flops.
+     - The RAM wrapper. Arrays over 4,096 bits become ASAP7 macros
+       (``fakeram7_128x64`` for 128 rows, ``fakeram7_256x32`` for 256 rows,
+       ``fakeram7_64x256`` for 64 rows or fewer), smaller ones flops.
 
 Pipeline
 --------
@@ -364,12 +370,142 @@ The faulting micro-op changes nothing.
 Divergence, barrier build
 -------------------------
 
-The barrier build is specified but not yet built. It keeps 16
-convergence-barrier masks per warp, a pc per thread and a per-thread state,
-and a regroup sequencer picks one thread group at a time. The interface
-specification fixes the election rule (the search starts after the
-previously elected thread), the rule that concurrently live paths use
-different barrier numbers, and the deadlock fault.
+Every thread of a warp has its own pc and state. We keep the states as one
+mask per state in flops, so a state change is a few mask operations, and the
+pcs and barrier masks in two RAMs. The masks of one warp are disjoint and
+together equal its live mask, and an exited thread is simply not live.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 20 55
+
+   * - Register
+     - Bits per warp
+     - Contents
+   * - ``live_r``
+     - ``NUM_LANES``
+     - Threads that have not exited
+   * - ``active_r``
+     - ``NUM_LANES``
+     - The running group, which is the active mask seen by the scheduler
+   * - ``ready_r``
+     - ``NUM_LANES``
+     - Threads waiting to be elected
+   * - ``parked_r``
+     - ``NUM_LANES``
+     - Threads waiting at a BSYNC
+   * - ``park_bar_r``
+     - 4 x ``NUM_LANES``
+     - The barrier number of each parked thread
+   * - ``cta_r``
+     - ``NUM_LANES``
+     - Threads waiting at the CTA barrier
+   * - ``bar_valid_r``
+     - 16
+     - Valid bit of each convergence barrier
+   * - ``elected_r``
+     - log2 ``NUM_LANES``
+     - The thread that started the running group
+   * - ``slots_r``
+     - 7
+     - Issue slots since the election, saturating at 64
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Rows x bits
+     - Full size
+     - Layout size
+   * - Barrier masks, row ``{warp, barrier}``
+     - ``NUM_WARPS`` x 16 x ``NUM_LANES``
+     - 256 x 32, one ``fakeram7_256x32``
+     - 128 x 16, flops
+   * - Thread pcs, one row per warp
+     - ``NUM_WARPS`` x (32 x ``NUM_LANES``)
+     - 16 x 1,024, four ``fakeram7_64x256`` side by side
+     - 8 x 512, flops
+
+The pc RAM at full size uses 16 of the 64 macro rows. Neither RAM is reset.
+We read a barrier mask only while its valid bit is set and compare a pc only
+for a thread that is not active. A pc is written whenever its thread leaves
+the running group and a mask at every BSSY, so both values were written
+since the launch.
+
+A uniform BRA, a BSSY on a barrier that is not valid and an EXIT of the last
+live threads answer in the cycle after the accept. A BSSY on a valid barrier
+reads the barrier's mask for the clash check and answers a cycle later. Every
+other request, and a BRA or BSSY that yields, runs the regroup sequencer,
+which handles one warp at a time and holds the port's ready low. The macros
+have no write mask, so saving the ending group's pcs is a read-modify-write
+of the warp's row.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Cycle
+     - Work
+   * - 0
+     - The request's effect on the warp is applied to a copy of its state in
+       working registers. The named barriers (those with a parked thread) are
+       found, threads parked at a named barrier that is not valid become
+       ready at once, and the warp's pc row is read.
+   * - 1
+     - The ending group's new pcs are merged into the row and written back,
+       and the lanes of the merged row away from the yield pc are marked.
+       The first named barrier's mask is read.
+   * - 2
+     - The row is read again for the election and stays at the RAM output.
+       The next mask is read, and the mask read in the cycle before is
+       checked. A barrier whose live members are all parked at it releases
+       its threads.
+   * - 3 to R + 1
+     - One mask read and one check per cycle, R being the number of named
+       valid barriers.
+   * - C
+     - With no ready thread, the warp arrives at its CTA barrier if every
+       live thread waits there, and otherwise faults with
+       ``FAULT_DEADLOCK``. The election's candidate step runs. C is 2 with
+       no mask to read and R + 2 otherwise.
+   * - C + 1
+     - The pick step finds the elected thread and its pc.
+   * - C + 2
+     - The group step forms the group, the warp's state is written back and
+       the answer is registered.
+
+The answer is therefore valid 5 cycles after the accept with no named valid
+barrier and R + 5 cycles with R of them, so 21 cycles with all 16. A yield at
+a BSSY on a valid barrier adds the cycle of the mask read, and the bound is
+22 cycles. The release checks are independent of each other, because a
+release makes no thread parked, so they pipeline without any hazard. A
+deadlock is answered in cycle C + 1 and changes nothing, because the working
+copy is dropped.
+
+The election runs in ``cws_div_barrier_elect`` in three steps of one cycle.
+The candidate step keeps only the ready threads away from the yield pc when
+there are any, and then only the candidates after the previously elected
+thread when there are any. The lanes away from the yield pc were marked in
+cycle 1 from the merged row, so this step compares no pc. The pick step
+takes the first remaining candidate with a log-depth priority encoder and
+muxes its pc out of the row held at the RAM output, and the group step
+compares every lane with that pc. Two priority levels in place of a rotator
+give the wrap-around order. For example, with ready threads 2, 9 and 20 and
+thread 9 elected last, thread 20 is elected, and with thread 20 elected
+last, thread 2 is.
+
+The slot count of a warp counts its issued micro-ops and restarts at each
+election. A non-divergent BRA or a BSSY that does not fault yields when the
+count has reached 64, which sends the group through the sequencer with the
+yield pc.
+
+Synthesized alone at full size on the slow corner, the unit meets 2.5 ns
+with about 400 ps to spare. Its worst paths run from the request port (the
+warp number selects the warp's state) into the per-warp registers, and the
+worst internal path is the candidate step of the election, at about 500 ps
+of slack. The election is split into three steps because the pc compares,
+the priority encoder and the pc mux together leave almost no slack in one
+cycle.
 
 Budgets
 -------
