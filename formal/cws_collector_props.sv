@@ -24,7 +24,9 @@ module cws_collector_props
     input logic                              i_starve_valid,
     input logic         [   BANK_W-1:0]      i_starve_bank,
     input logic                              i_lsu_done_valid,
-    input logic         [   WARP_W-1:0]      i_lsu_done_warp
+    input logic         [   WARP_W-1:0]      i_lsu_done_warp,
+    input logic                              i_sfu_done_valid,
+    input logic         [   WARP_W-1:0]      i_sfu_done_warp
 );
 
   // Collector outputs
@@ -142,6 +144,8 @@ module cws_collector_props
       .i_starve_bank       (i_starve_bank),
       .i_lsu_done_valid    (i_lsu_done_valid),
       .i_lsu_done_warp     (i_lsu_done_warp),
+      .i_sfu_done_valid    (i_sfu_done_valid),
+      .i_sfu_done_warp     (i_sfu_done_warp),
       .o_retire_valid      (retire_valid),
       .o_retire_warp       (retire_warp)
   );

@@ -6,7 +6,9 @@
 // destination book their writeback slot and a write-buffer credit in the
 // destination bank here. LSU and control micro-ops also wait for the older
 // micro-ops of their warp, which keeps one warp's memory order across the
-// out-of-order dispatch.
+// out-of-order dispatch. SFU and LSU micro-ops are counted per warp until
+// their results leave the writeback queue, and a warp at the limit holds its
+// next one in the collector.
 
 module cws_dispatch
   import cws_pkg::*;
@@ -51,6 +53,8 @@ module cws_dispatch
     // verilator lint_on UNUSEDSIGNAL
     input  logic                                               i_lsu_done_valid,
     input  logic      [        WARP_W-1:0]                     i_lsu_done_warp,
+    input  logic                                               i_sfu_done_valid,
+    input  logic      [        WARP_W-1:0]                     i_sfu_done_warp,
     output logic                                               o_retire_valid,
     output logic      [        WARP_W-1:0]                     o_retire_warp
 );
@@ -64,10 +68,12 @@ module cws_dispatch
   localparam int RES_DEPTH = FMA_LATENCY + 2;
   localparam int CREDIT_W = 4;
 
-  // Outstanding LSU micro-ops per warp
-  // A warp at the counter limit holds its next LSU micro-op in the collector.
-  localparam int LSU_OUT_W = 6;
-  localparam logic [LSU_OUT_W-1:0] LSU_OUT_MAX = '1;
+  // Outstanding SFU and LSU micro-ops per warp
+  // The scoreboard does not hold micro-ops without a destination, so this
+  // limit is the only bound on them, and the in-flight count in writeback
+  // relies on it.
+  localparam int VAR_OUT_W = 6;
+  localparam logic [VAR_OUT_W-1:0] VAR_OUT_MAX = '1;
 
   // Port registers
   logic                                          alu_valid_r;
@@ -92,11 +98,14 @@ module cws_dispatch
   booking_t  [     RES_DEPTH-1:0]                res_nxt;
   logic      [     NUM_BANKS-1:0][          2:0] booked_r;
   logic      [     NUM_BANKS-1:0][          2:0] booked_nxt;
-  logic      [     NUM_WARPS-1:0][LSU_OUT_W-1:0] lsu_out_r;
-  logic      [     NUM_WARPS-1:0][LSU_OUT_W-1:0] lsu_out_nxt;
+  logic      [     NUM_WARPS-1:0][VAR_OUT_W-1:0] sfu_out_r;
+  logic      [     NUM_WARPS-1:0][VAR_OUT_W-1:0] sfu_out_nxt;
+  logic      [     NUM_WARPS-1:0][VAR_OUT_W-1:0] lsu_out_r;
+  logic      [     NUM_WARPS-1:0][VAR_OUT_W-1:0] lsu_out_nxt;
 
-  // Per-bank credit and per-warp LSU state
+  // Per-bank credit and per-warp SFU and LSU state
   logic      [     NUM_BANKS-1:0]                credit_ok;
+  logic      [     NUM_WARPS-1:0]                sfu_full;
   logic      [     NUM_WARPS-1:0]                lsu_none;
   logic      [     NUM_WARPS-1:0]                lsu_full;
   logic                                          alu_slot_free;
@@ -159,8 +168,9 @@ module cws_dispatch
 
   always_comb begin
     for (int w = 0; w < NUM_WARPS; w++) begin
+      sfu_full[w] = sfu_out_r[w] == VAR_OUT_MAX;
       lsu_none[w] = lsu_out_r[w] == '0;
-      lsu_full[w] = lsu_out_r[w] == LSU_OUT_MAX;
+      lsu_full[w] = lsu_out_r[w] == VAR_OUT_MAX;
     end
   end
 
@@ -210,7 +220,7 @@ module cws_dispatch
       end else if (is_fma[c]) begin
         rule_ok[c] = !has_dst[c] || (fma_slot_free && book_ok);
       end else if (is_sfu[c]) begin
-        rule_ok[c] = sfu_free;
+        rule_ok[c] = sfu_free && !sfu_full[warp];
       end else if (is_lsu[c]) begin
         rule_ok[c] = lsu_free && !older_lsu[c] && !lsu_full[warp];
       end else if (is_ctrl[c]) begin
@@ -329,9 +339,17 @@ module cws_dispatch
     end
   end
 
-  // Outstanding LSU micro-ops
+  // Outstanding SFU and LSU micro-ops
   always_comb begin
     for (int w = 0; w < NUM_WARPS; w++) begin
+      sfu_out_nxt[w] = sfu_out_r[w];
+      if (load_sfu && (pick_uop.warp == WARP_W'(w))) begin
+        sfu_out_nxt[w] = sfu_out_nxt[w] + 1'b1;
+      end
+      if (i_sfu_done_valid && (i_sfu_done_warp == WARP_W'(w))) begin
+        sfu_out_nxt[w] = sfu_out_nxt[w] - 1'b1;
+      end
+
       lsu_out_nxt[w] = lsu_out_r[w];
       if (load_lsu && (pick_uop.warp == WARP_W'(w))) begin
         lsu_out_nxt[w] = lsu_out_nxt[w] + 1'b1;
@@ -359,6 +377,7 @@ module cws_dispatch
       retire_warp_r  <= '0;
       res_r          <= '0;
       booked_r       <= '0;
+      sfu_out_r      <= '0;
       lsu_out_r      <= '0;
     end else begin
       alu_valid_r    <= load_alu;
@@ -370,6 +389,7 @@ module cws_dispatch
       retire_warp_r  <= pick_uop.warp;
       res_r          <= res_nxt;
       booked_r       <= booked_nxt;
+      sfu_out_r      <= sfu_out_nxt;
       lsu_out_r      <= lsu_out_nxt;
       if (load_alu) begin
         alu_r <= pick_header;
@@ -539,13 +559,21 @@ module cws_dispatch
   end
 
   for (genvar w = 0; w < NUM_WARPS; w++) begin : g_warp_check
+    a_sfu_done_outstanding :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_sfu_done_valid && (i_sfu_done_warp == WARP_W'(w)) |-> sfu_out_r[w] != '0);
+
+    a_sfu_out_limit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        load_sfu && (pick_uop.warp == WARP_W'(w)) |-> sfu_out_r[w] != VAR_OUT_MAX);
+
     a_lsu_done_outstanding :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_lsu_done_valid && (i_lsu_done_warp == WARP_W'(w)) |-> lsu_out_r[w] != '0);
 
     a_lsu_out_limit :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        load_lsu && (pick_uop.warp == WARP_W'(w)) |-> lsu_out_r[w] != LSU_OUT_MAX);
+        load_lsu && (pick_uop.warp == WARP_W'(w)) |-> lsu_out_r[w] != VAR_OUT_MAX);
   end
 `endif
 

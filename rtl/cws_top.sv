@@ -161,6 +161,8 @@ module cws_top
   logic         [                 BANK_W-1:0]                                starve_bank;
   logic                                                                      lsu_done_valid;
   logic         [                 WARP_W-1:0]                                lsu_done_warp;
+  logic                                                                      sfu_done_valid;
+  logic         [                 WARP_W-1:0]                                sfu_done_warp;
   logic                                                                      retire_valid;
   logic         [                 WARP_W-1:0]                                retire_warp;
 
@@ -395,6 +397,8 @@ module cws_top
       .i_starve_bank       (starve_bank),
       .i_lsu_done_valid    (lsu_done_valid),
       .i_lsu_done_warp     (lsu_done_warp),
+      .i_sfu_done_valid    (sfu_done_valid),
+      .i_sfu_done_warp     (sfu_done_warp),
       .o_retire_valid      (retire_valid),
       .o_retire_warp       (retire_warp)
   );
@@ -434,6 +438,8 @@ module cws_top
       .o_starve_bank       (starve_bank),
       .o_lsu_done_valid    (lsu_done_valid),
       .o_lsu_done_warp     (lsu_done_warp),
+      .o_sfu_done_valid    (sfu_done_valid),
+      .o_sfu_done_warp     (sfu_done_warp),
       .i_issue_valid       (issue_valid),
       .i_issue_warp        (issue.warp),
       .i_retire_valid      (retire_valid),

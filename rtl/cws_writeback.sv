@@ -44,6 +44,8 @@ module cws_writeback
     output logic         [   BANK_W-1:0]              o_starve_bank,
     output logic                                      o_lsu_done_valid,
     output logic         [   WARP_W-1:0]              o_lsu_done_warp,
+    output logic                                      o_sfu_done_valid,
+    output logic         [   WARP_W-1:0]              o_sfu_done_warp,
     input  logic                                      i_issue_valid,
     input  logic         [   WARP_W-1:0]              i_issue_warp,
     input  logic                                      i_retire_valid,
@@ -62,10 +64,24 @@ module cws_writeback
 
   // Micro-ops in flight per warp
   // The count covers collectors, port registers, execution units and the
-  // queue. Only SFU micro-ops without a destination are not bounded inside
-  // the block, and 255 of them per warp is far beyond any SFU pipeline.
+  // queue. It stays within FLIGHT_BOUND, which is below FLIGHT_MAX:
+  //   - at most NUM_COLLECTORS micro-ops wait in collectors,
+  //   - dispatch picks one micro-op per cycle, and a fixed-latency one
+  //     leaves the count at the latest FMA_LATENCY + 2 cycles after its
+  //     pick, so at most that many are between pick and write,
+  //   - dispatch holds each warp to VAR_OUT_LIMIT SFU and VAR_OUT_LIMIT LSU
+  //     micro-ops from pick until they leave the queue,
+  //   - a control micro-op waits for every other micro-op of its warp to
+  //     leave the collectors, and the warp takes no fill behind it, so at
+  //     most one is out.
   localparam int FLIGHT_W = 8;
   localparam logic [FLIGHT_W-1:0] FLIGHT_MAX = '1;
+  localparam int VAR_OUT_LIMIT = 63;
+  localparam int FLIGHT_BOUND = NUM_COLLECTORS + (FMA_LATENCY + 2) + 2 * VAR_OUT_LIMIT + 1;
+
+  if (FLIGHT_BOUND >= 2 ** FLIGHT_W) begin : g_flight_check
+    $error("cws_writeback: in-flight bound %0d does not fit %0d bits", FLIGHT_BOUND, FLIGHT_W);
+  end
 
   typedef struct packed {
     logic                 valid;
@@ -292,6 +308,8 @@ module cws_writeback
   assign o_starve_bank        = head.bank;
   assign o_lsu_done_valid     = pop && head.lsu;
   assign o_lsu_done_warp      = head.warp;
+  assign o_sfu_done_valid     = pop && !head.lsu;
+  assign o_sfu_done_warp      = head.warp;
   assign o_warp_quiet         = quiet_r;
 
   // Assertions
@@ -398,6 +416,10 @@ module cws_writeback
     a_flight_overflow :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         flight_inc[w] && (flight_dec[w] == '0) |-> flight_r[w] != FLIGHT_MAX);
+
+    a_flight_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        flight_r[w] <= FLIGHT_W'(FLIGHT_BOUND));
 
     a_quiet :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
