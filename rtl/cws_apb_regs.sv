@@ -4,11 +4,19 @@
 // is decoded from the bus in that cycle, so a transfer whose setup phase
 // fell in the last reset cycle still completes. We also keep the first
 // fault and launch error and the cycle, issue and stall counters here.
+// COUNTER_W sets the width of the fault, cycle, issue and stall counters,
+// which read zero-extended. The block keeps the package width, and a unit
+// testbench can narrow it to reach the wrap and the saturation quickly.
 
 module cws_apb_regs
   import cws_pkg::*;
 #(
-    parameter div_build_e DIVERGENCE = DIV_STACK
+    parameter div_build_e DIVERGENCE = DIV_STACK,
+    // verilator lint_off VARHIDDEN
+    // The parameter takes the package constant's name on purpose, so the
+    // body reads the same at any width.
+    parameter int         COUNTER_W  = cws_pkg::COUNTER_W
+    // verilator lint_on VARHIDDEN
 ) (
     input  logic                          i_clk,
     input  logic                          i_rst_n,
@@ -56,6 +64,10 @@ module cws_apb_regs
   localparam int FAULT_WARP_LSB = 4;
   localparam int FAULT_CAUSE_LSB = 8;
   localparam logic [3:0] STRB_FULL = 4'b1111;
+
+  if ((COUNTER_W < 1) || (COUNTER_W > APB_DATA_W)) begin : g_counter_check
+    $error("cws_apb_regs: COUNTER_W is %0d, it must be 1 to %0d", COUNTER_W, APB_DATA_W);
+  end
 
   // Access phase decode
   // Nothing is accepted while the block is in reset.
