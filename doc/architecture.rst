@@ -97,7 +97,10 @@ Units
    * - ``cws_div_stack``
      - The stack build's divergence unit.
    * - ``cws_apb_regs``
-     - The APB4 register block.
+     - The APB4 register block. Its parameter ``COUNTER_W`` (32 by default)
+       sets the width of the fault, cycle, issue and stall counters, which
+       read zero-extended, so a unit testbench can reach their wrap and
+       saturation at 8 bits.
    * - ``cws_sram_1rw``
      - The RAM wrapper. Arrays over 4,096 bits become ASAP7 macros, smaller
        ones flops.
@@ -268,6 +271,13 @@ warp is in a collector, and a BAR also waits until every LSU micro-op of its
 warp has returned its completion, so another warp released by the barrier
 cannot read memory ahead of this warp's stores.
 
+Dispatch holds a warp's next SFU or LSU micro-op in its collector while 63
+of that unit are outstanding, counted per warp from the pick until the result
+leaves the writeback queue. The SFU count is the only bound on SFU micro-ops
+without a destination, which take no scoreboard entry, and it keeps the
+in-flight count in writeback from overflowing when an SFU holds its
+completions.
+
 The ALU and FMA port registers pulse valid for one cycle and have no ready.
 The SFU and LSU port registers hold the micro-op until the unit takes it.
 Control micro-ops go to the divergence unit through an internal valid/ready
@@ -303,7 +313,9 @@ cycle.
 
 Writeback also counts each warp's micro-ops in flight, from issue to their
 write, completion or resolution. A draining warp becomes idle when its count
-reaches zero.
+reaches zero. The count has 8 bits and stays at or below 143 at full size:
+eight in collectors, eight between pick and a fixed-latency write, 63 SFU
+and 63 LSU micro-ops, and one control micro-op.
 
 Warp table and events
 ---------------------

@@ -417,6 +417,28 @@ Execution units must share the block's reset and must never return a result
 for a dispatch made before a reset, because the block cannot tell such a
 result from a new one.
 
+A warp can have at most 63 SFU micro-ops and at most 63 LSU micro-ops
+outstanding, counted from the first cycle in which the dispatch is offered on
+the port until the block has taken its result. When a warp has 63 of one unit
+outstanding, its next micro-op for that unit waits in its collector, while
+the micro-ops of other warps and for other units dispatch as usual. At every
+cycle, therefore, the number of one warp's dispatches offered on the SFU
+port, less the number of that warp's SFU results taken, is at most 63, and
+the same holds for the LSU. A taken result still counts while it waits in
+the block's result queue, so a held micro-op is offered three cycles after
+the result that frees it is taken, or later when the queue is busy.
+
+For example, take an SFU that keeps ``i_sfu_ready`` high and returns no
+result, and a warp with 64 SFU micro-ops without a destination (micro-ops
+with a destination are held earlier by the scoreboard's eight entries). The
+first 63 are dispatched and the 64th waits in a collector, while other warps
+keep issuing and dispatching through the remaining collectors. When the SFU
+returns one result of the warp in cycle T, with no other result in the
+block, the 64th is offered on the port in cycle T + 3. Note that later
+micro-ops of a held warp still issue into free collectors and wait there, so
+a warp with many more SFU micro-ops can fill every collector, as micro-ops
+for a port that refuses its dispatches can.
+
 Front-end events
 ----------------
 
@@ -778,7 +800,8 @@ Every cycle after reset or clear adds one to ``CYCLE_COUNT`` and one either to
 ``ISSUE_COUNT`` (a micro-op issued) or to exactly one ``STALL_COUNT``. A clear
 written in the access phase takes effect in that cycle, and the next cycle
 counts from zero. A cycle without issue is charged to the highest cause that
-any warp shows.
+any warp shows. ``CYCLE_COUNT``, ``ISSUE_COUNT`` and every ``STALL_COUNT``
+wrap from 0xFFFFFFFF to 0, and ``FAULT_COUNT`` stays at 0xFFFFFFFF.
 
 .. list-table::
    :header-rows: 1
@@ -808,11 +831,74 @@ any warp shows.
      - A head could issue and a collector is free, but the one-cycle
        eligibility lag held it.
 
+Cause 5 comes from the scheduler deciding one cycle ahead which warps may
+issue. A warp may issue in cycle t only if in cycle t - 1 it was active and
+either
+
+* it did not issue, and its head was ready, or
+* it issued, and the micro-op behind the head was already in its buffer, was
+  ready counting the scoreboard entries that both need, and had no RAW, WAW
+  or WAR with the issuing micro-op.
+
+A head is ready when its warp is active and the head has no dependency on
+the scoreboard, finds enough free scoreboard entries and has no fault at
+issue. A head that is ready in cycle t without meeting either rule in cycle
+t - 1 can issue in t + 1 at the earliest. In a cycle t with a collector free
+and some head ready, no micro-op issues, and the cycle is charged to cause 5,
+exactly when no ready head met either rule in cycle t - 1. These are the
+usual ways a head becomes ready, each with the cycle it is charged when no
+other warp issues:
+
+.. list-table::
+   :header-rows: 1
+
+   * - The head becomes ready through
+     - Charged cycle
+     - Issue at the earliest
+   * - A fill into an empty buffer, taken in cycle F
+     - F + 1
+     - F + 2
+   * - A fill taken in cycle I, in which the warp issues its only buffered
+       micro-op
+     - I + 1
+     - I + 2
+   * - An ALU or FMA result valid in cycle R that clears the head's last
+       dependency
+     - R + 1
+     - R + 2
+
+A RESUME event and a barrier release leave the buffer empty, so the warp's
+next head comes through the first row.
+
+For example, launch one warp and, once its LAUNCH event has been sent and
+with no other warp active, fill one ALU micro-op with no destination and no
+sources. The fill is taken in cycle F, which counts as cause 2 (buffer
+empty). Cycle F + 1 counts as cause 5, the micro-op issues in F + 2, and the
+cycles after it count as cause 2 again. ``STALL_COUNT[5]`` thus rises by
+exactly one. A warp alone that is offered an independent micro-op in every
+cycle issues in a repeating pattern of two issue cycles and one cause 5
+cycle, because its buffer takes no fill while both entries are full.
+
 Fault status
 ~~~~~~~~~~~~
 
 ``FAULT_STATUS`` and ``FAULT_PC`` hold the first fault after reset or clear.
-``FAULT_COUNT`` counts every fault.
+``FAULT_COUNT`` counts every fault. A fault is recorded when its FAULT event
+is sent, and a FAULT event on ``o_event`` in cycle E shows in the registers
+from cycle E + 1. The first fault is thus the one whose event is sent first,
+which is not always the one raised first, because the event channel sends
+pending events round-robin over the warps.
+
+Faults of different warps can be raised in one cycle, for example a fault at
+issue of one warp and a fault of another warp's control micro-op in the
+divergence unit. Each warp then gets its own FAULT event, the events are sent
+one per cycle, both warps drain and become idle, ``FAULT_STATUS`` and
+``FAULT_PC`` hold the fault whose event is sent first, and ``FAULT_COUNT``
+rises by two. Two faults of one warp in one cycle cannot happen. A control
+micro-op is always the youngest micro-op of its warp, because the warp takes
+no fill after it until its RESUME event. While the divergence unit resolves
+it, the warp therefore has nothing left to issue, and nothing that could
+fault at issue.
 
 Reset
 -----
@@ -856,6 +942,16 @@ Requests meeting on one resource
        release happens when arrived = expected - exited holds.
    * - A fault and a branch resolution of different warps in one cycle
      - Both events are sent.
+   * - A fault at issue and a divergence-unit fault of different warps in one
+       cycle
+     - Both warps get a FAULT event, one per cycle in the event channel's
+       round-robin order, and both drain and become idle. ``FAULT_STATUS``
+       and ``FAULT_PC`` hold the fault whose event is sent first, and
+       ``FAULT_COUNT`` counts both.
+   * - A fault at issue and a divergence-unit fault of the same warp in one
+       cycle
+     - Cannot happen, because the warp has nothing to issue while its
+       control micro-op is being resolved (see Fault status).
    * - A ``LAUNCH_CMD`` write while the LAUNCH event of an earlier launch is
        still pending for another warp
      - The launch is accepted.
