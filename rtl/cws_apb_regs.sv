@@ -115,6 +115,7 @@ module cws_apb_regs
   logic [       COUNTER_W-1:0]                cycle_count_r;
   logic [       COUNTER_W-1:0]                issue_count_r;
   logic [NUM_STALL_CAUSES-1:0][COUNTER_W-1:0] stall_count_r;
+  logic [NUM_STALL_CAUSES-1:0]                stall_charge_r;
 
   // Read values
   logic [      APB_DATA_W-1:0]                config_value;
@@ -246,7 +247,7 @@ module cws_apb_regs
       if (i_paddr == (ADDR_STALL_BASE + APB_ADDR_W'(4 * k))) begin
         mapped = 1'b1;
         read_only = 1'b1;
-        read_data = APB_DATA_W'(stall_count_r[k]);
+        read_data = APB_DATA_W'(stall_count_r[k] + COUNTER_W'(stall_charge_r[k]));
       end
     end
   end
@@ -386,19 +387,24 @@ module cws_apb_regs
   end
 
   // Performance counters
-  // Every cycle goes to the issue counter or to one stall counter.
+  // Every cycle goes to the issue counter or to one stall counter. The
+  // stall cause settles late in the cycle, behind the issue pick, so it is
+  // registered as a charge and added one cycle later. A read adds the charge
+  // still pending, which keeps every value exact, and a clear drops it.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || counter_clear) begin
       cycle_count_r <= '0;
       issue_count_r <= '0;
       stall_count_r <= '0;
+      stall_charge_r <= '0;
     end else begin
       cycle_count_r <= cycle_count_r + 1'b1;
       if (i_issue_valid) begin
         issue_count_r <= issue_count_r + 1'b1;
       end
       for (int k = 0; k < NUM_STALL_CAUSES; k++) begin
-        if (!i_issue_valid && (i_stall_cause == 3'(k))) begin
+        stall_charge_r[k] <= !i_issue_valid && (i_stall_cause == 3'(k));
+        if (stall_charge_r[k]) begin
           stall_count_r[k] <= stall_count_r[k] + 1'b1;
         end
       end
