@@ -937,6 +937,7 @@ module tb_top;
   endtask
 
   `include "cws_tb_tests.svh"
+  `include "cws_tb_status_tests.svh"
 
   // Test selection
   initial begin

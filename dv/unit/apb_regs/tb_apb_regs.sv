@@ -1,0 +1,481 @@
+// Unit testbench of the APB4 register block at a narrow counter width
+
+module tb_apb_regs;
+  import cws_pkg::*;
+
+  localparam int WIDTH = 8;
+  localparam logic [WIDTH-1:0] TOP = '1;
+  localparam int SPAN = 1 << WIDTH;
+  localparam int WATCHDOG_CYCLES = 200_000;
+  localparam int RANDOM_CYCLES = 6_000;
+  localparam int MAX_REPORTS = 20;
+
+  // Counter numbering: the six stall causes, then issue and cycle
+  localparam int CNT_ISSUE = NUM_STALL_CAUSES;
+  localparam int CNT_CYCLE = NUM_STALL_CAUSES + 1;
+  localparam int NUM_CNT = NUM_STALL_CAUSES + 2;
+  localparam int PIPELINE = int'(STALL_PIPELINE);
+
+  // Strobe patterns
+  typedef enum int {
+    DRIVE_IDLE,
+    DRIVE_ISSUE,
+    DRIVE_STALL,
+    DRIVE_RANDOM
+  } drive_e;
+
+  // Clock and reset
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // Unit under test
+  logic                          psel;
+  logic                          penable;
+  logic                          pwrite;
+  logic    [APB_ADDR_W-1:0]      paddr;
+  logic    [APB_DATA_W-1:0]      pwdata;
+  logic    [           3:0]      pstrb;
+  logic                          pready;
+  logic    [APB_DATA_W-1:0]      prdata;
+  logic                          pslverr;
+  logic                          policy;
+  logic                          launch_valid;
+  launch_t                       launch;
+  logic    [ NUM_WARPS-1:0][1:0] warp_state;
+  logic                          fault_valid;
+  logic    [    WARP_W-1:0]      fault_warp;
+  logic    [      PC_W-1:0]      fault_pc;
+  logic    [           3:0]      fault_cause;
+  logic                          issue_valid;
+  logic                          stall_valid;
+  logic    [           2:0]      stall_cause;
+
+  cws_apb_regs #(
+      .COUNTER_W(WIDTH)
+  ) u_dut (
+      .i_clk               (clk),
+      .i_rst_n             (rst_n),
+      .i_psel              (psel),
+      .i_penable           (penable),
+      .i_pwrite            (pwrite),
+      .i_paddr             (paddr),
+      .i_pwdata            (pwdata),
+      .i_pstrb             (pstrb),
+      .i_pprot             (3'b000),
+      .o_pready            (pready),
+      .o_prdata            (prdata),
+      .o_pslverr           (pslverr),
+      .o_policy            (policy),
+      .o_launch_valid      (launch_valid),
+      .o_launch            (launch),
+      .i_launch_accept     (1'b0),
+      .i_launch_error      (1'b0),
+      .i_launch_error_cause(3'd0),
+      .i_warp_state        (warp_state),
+      .i_fault_valid       (fault_valid),
+      .i_fault_warp        (fault_warp),
+      .i_fault_pc          (fault_pc),
+      .i_fault_cause       (fault_cause),
+      .i_issue_valid       (issue_valid),
+      .i_stall_valid       (stall_valid),
+      .i_stall_cause       (stall_cause)
+  );
+
+  // Reference model
+  // Counters are WIDTH bits wide, so they wrap as the block's must, and the
+  // fault count stops at its top value. A strobe in cycle t shows from t + 1.
+  logic   [ WIDTH-1:0] m_count          [NUM_CNT];
+  logic   [ WIDTH-1:0] m_fault_count;
+  bit                  m_fault_valid;
+  logic   [WARP_W-1:0] m_fault_warp;
+  logic   [       3:0] m_fault_cause;
+  logic   [  PC_W-1:0] m_fault_pc;
+
+  // Stimulus controls
+  drive_e              drive_mode;
+  int                  drive_cause;
+  int                  fault_pct;
+  bit                  fault_quiet;
+
+  int                  errors;
+  int                  seed;
+  longint              cycle;
+  longint              reads_checked;
+  int                  wraps_seen       [NUM_CNT];
+  int                  clears_seen;
+  int                  saturated_faults;
+
+  function automatic logic [APB_ADDR_W-1:0] counter_addr(int k);
+    if (k == CNT_ISSUE) return ADDR_ISSUE_COUNT;
+    if (k == CNT_CYCLE) return ADDR_CYCLE_COUNT;
+    return ADDR_STALL_BASE + APB_ADDR_W'(4 * k);
+  endfunction
+
+  function automatic string counter_name(int k);
+    if (k == CNT_ISSUE) return "ISSUE_COUNT";
+    if (k == CNT_CYCLE) return "CYCLE_COUNT";
+    return $sformatf("STALL_COUNT[%0d]", k);
+  endfunction
+
+  function automatic void report(string msg);
+    errors++;
+    if (errors <= MAX_REPORTS) $display("ERROR: [%0d] %s", cycle, msg);
+  endfunction
+
+  // Model value of a register and the bits the check compares
+  function automatic bit model_read(logic [APB_ADDR_W-1:0] addr, output logic [31:0] value,
+                                    output logic [31:0] mask);
+    mask = '1;
+    for (int k = 0; k < NUM_CNT; k++) begin
+      if (addr == counter_addr(k)) begin
+        value = 32'(m_count[k]);
+        return 1'b1;
+      end
+    end
+    case (addr)
+      ADDR_FAULT_COUNT: value = 32'(m_fault_count);
+      ADDR_FAULT_PC: value = m_fault_pc;
+      ADDR_FAULT_STATUS: begin
+        value = (32'(m_fault_cause) << 8) | (32'(m_fault_warp) << 4) | 32'(m_fault_valid);
+        mask  = 32'h0000_0FF1;
+      end
+      default: return 1'b0;
+    endcase
+    return 1'b1;
+  endfunction
+
+  function automatic void model_reset();
+    for (int k = 0; k < NUM_CNT; k++) m_count[k] = '0;
+    m_fault_count = '0;
+    m_fault_valid = 1'b0;
+    m_fault_warp = '0;
+    m_fault_cause = '0;
+    m_fault_pc = '0;
+  endfunction
+
+  // Model step at the clock edge
+  always @(posedge clk) begin
+    bit write_done;
+    cycle++;
+    write_done = psel && penable && pwrite && pstrb == 4'hF;
+    if (!rst_n) model_reset();
+    else begin
+      if (write_done && paddr == ADDR_COUNTER_CTRL && pwdata[0]) begin
+        for (int k = 0; k < NUM_CNT; k++) m_count[k] = '0;
+        clears_seen++;
+      end else begin
+        m_count[CNT_CYCLE]++;
+        if (issue_valid) m_count[CNT_ISSUE]++;
+        if (stall_valid) m_count[int'(stall_cause)]++;
+      end
+      if (write_done && paddr == ADDR_FAULT_STATUS && pwdata[0]) begin
+        m_fault_count = '0;
+        m_fault_valid = 1'b0;
+        m_fault_warp = '0;
+        m_fault_cause = '0;
+        m_fault_pc = '0;
+      end else if (fault_valid) begin
+        if (!m_fault_valid) begin
+          m_fault_valid = 1'b1;
+          m_fault_warp  = fault_warp;
+          m_fault_cause = fault_cause;
+          m_fault_pc    = fault_pc;
+        end
+        if (m_fault_count == TOP) saturated_faults++;
+        else m_fault_count++;
+      end
+    end
+  end
+
+  // Strobes, driven in the middle of the cycle
+  // Exactly one of issue and stall is high in every cycle, reset included,
+  // as the scheduler drives them, and idle warps stall with cause 0.
+  always @(negedge clk) begin
+    int pick;
+    issue_valid <= 1'b0;
+    stall_valid <= 1'b1;
+    stall_cause <= 3'(STALL_IDLE);
+    fault_valid <= 1'b0;
+    case (drive_mode)
+      DRIVE_ISSUE: begin
+        issue_valid <= 1'b1;
+        stall_valid <= 1'b0;
+      end
+      DRIVE_STALL: stall_cause <= 3'(drive_cause);
+      DRIVE_RANDOM: begin
+        pick = $urandom_range(NUM_STALL_CAUSES);
+        if (pick == NUM_STALL_CAUSES) begin
+          issue_valid <= 1'b1;
+          stall_valid <= 1'b0;
+        end else stall_cause <= 3'(pick);
+      end
+      default: ;
+    endcase
+    if (rst_n && !fault_quiet && $urandom_range(99) < fault_pct) begin
+      fault_valid <= 1'b1;
+      fault_warp  <= WARP_W'($urandom());
+      fault_pc    <= $urandom();
+      fault_cause <= 4'($urandom_range(1, 8));
+    end
+  end
+
+  task automatic mid_cycle();
+    @(negedge clk);
+    #1;
+  endtask
+
+  // One APB transfer, setup phase in the current cycle
+  // Reads of modelled registers are compared with the model in the access
+  // cycle, when it holds every strobe of the cycles before.
+  task automatic apb_access(bit write, logic [APB_ADDR_W-1:0] addr, logic [31:0] data,
+                            output logic [31:0] rdata);
+    logic [31:0] expected, mask;
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = addr;
+    pwdata = data;
+    pstrb = write ? 4'hF : 4'h0;
+    mid_cycle();
+    penable = 1'b1;
+    #1;
+    rdata = prdata;
+    if (pready !== 1'b1 || pslverr !== 1'b0)
+      report($sformatf(
+             "%s of %03h: PREADY %b PSLVERR %b", write ? "write" : "read", addr, pready, pslverr));
+    if (!write && model_read(addr, expected, mask)) begin
+      reads_checked++;
+      if ((rdata & mask) !== (expected & mask))
+        report($sformatf("read of %03h gave %08h, model %08h", addr, rdata, expected));
+    end
+    mid_cycle();
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic apb_read(logic [APB_ADDR_W-1:0] addr, output logic [31:0] rdata);
+    apb_access(1'b0, addr, '0, rdata);
+  endtask
+
+  // A write of FAULT_STATUS never meets a fault strobe in its access cycle
+  task automatic apb_write(logic [APB_ADDR_W-1:0] addr, logic [31:0] data);
+    logic [31:0] unused;
+    fault_quiet = 1'b1;
+    apb_access(1'b1, addr, data, unused);
+    fault_quiet = 1'b0;
+  endtask
+
+  // Read a counter that grows by one every cycle in the cycle it shows value
+  // We are in the middle of a cycle, and the model holds what the counter shows in it.
+  task automatic read_at(int k, logic [WIDTH-1:0] value);
+    logic [31:0] data;
+    logic [WIDTH-1:0] steps;
+    int wait_for;
+    steps = value - m_count[k];
+    wait_for = int'(steps);
+    if (wait_for == 0) wait_for = SPAN;
+    repeat (wait_for - 1) mid_cycle();
+    apb_read(counter_addr(k), data);
+    if (data !== 32'(value))
+      report($sformatf("%s reads %0d where it should have reached %0d", counter_name(k), data, value
+             ));
+  endtask
+
+  task automatic set_drive(drive_e mode, int cause = 0);
+    drive_mode  = mode;
+    drive_cause = cause;
+    mid_cycle();
+  endtask
+
+  // Each counter in turn: one below the top, zero two cycles later, then the top
+  task automatic wrap_phase();
+    for (int k = 0; k < NUM_CNT; k++) begin
+      if (k < NUM_STALL_CAUSES) set_drive(DRIVE_STALL, k);
+      else set_drive(DRIVE_ISSUE);
+      read_at(k, TOP - 1);
+      read_at(k, 0);
+      read_at(k, TOP);
+      wraps_seen[k]++;
+    end
+  endtask
+
+  // Clear in the middle of counting, a write of 0 that changes nothing, and the wrap after it
+  task automatic clear_phase();
+    logic [31:0] data;
+    set_drive(DRIVE_STALL, PIPELINE);
+    repeat (100) mid_cycle();
+    apb_write(ADDR_COUNTER_CTRL, 32'hFFFF_FFFE);
+    apb_read(counter_addr(PIPELINE), data);
+    apb_write(ADDR_COUNTER_CTRL, 32'h1);
+    apb_read(ADDR_CYCLE_COUNT, data);
+    if (data !== 32'd1) report($sformatf("CYCLE_COUNT reads %0d two cycles after a clear", data));
+    for (int k = 0; k < NUM_CNT; k++) apb_read(counter_addr(k), data);
+    read_at(PIPELINE, TOP);
+    read_at(CNT_CYCLE, 0);
+    apb_write(ADDR_COUNTER_CTRL, 32'h1);
+    read_at(PIPELINE, 3);
+  endtask
+
+  // FAULT_COUNT climbs to its top value and stays there
+  task automatic saturation_phase();
+    logic [31:0] data;
+    apb_write(ADDR_FAULT_STATUS, 32'h1);
+    apb_read(ADDR_FAULT_COUNT, data);
+    fault_pct = 100;
+    while (m_fault_count < TOP - 3) mid_cycle();
+    apb_read(ADDR_FAULT_COUNT, data);
+    apb_read(ADDR_FAULT_COUNT, data);
+    apb_read(ADDR_FAULT_COUNT, data);
+    repeat (2 * SPAN) mid_cycle();
+    apb_read(ADDR_FAULT_COUNT, data);
+    if (data !== 32'(TOP))
+      report($sformatf("FAULT_COUNT reads %0d with %0d faults past its top", data, saturated_faults
+             ));
+    apb_read(ADDR_FAULT_STATUS, data);
+    apb_read(ADDR_FAULT_PC, data);
+    fault_pct = 0;
+    repeat (4) mid_cycle();
+
+    // A write of 0 keeps everything, a write of 1 clears all three
+    apb_write(ADDR_FAULT_STATUS, 32'hFFFF_FFFE);
+    apb_read(ADDR_FAULT_COUNT, data);
+    apb_read(ADDR_FAULT_STATUS, data);
+    apb_write(ADDR_FAULT_STATUS, 32'h1);
+    apb_read(ADDR_FAULT_COUNT, data);
+    if (data !== 32'd0) report($sformatf("FAULT_COUNT reads %0d after its clear", data));
+    apb_read(ADDR_FAULT_STATUS, data);
+    apb_read(ADDR_FAULT_PC, data);
+
+    // Counting starts again, and a saturated count clears while faults keep coming
+    fault_pct = 30;
+    repeat (40) mid_cycle();
+    apb_read(ADDR_FAULT_STATUS, data);
+    apb_read(ADDR_FAULT_PC, data);
+    apb_read(ADDR_FAULT_COUNT, data);
+    fault_pct = 100;
+    repeat (SPAN + 20) mid_cycle();
+    apb_read(ADDR_FAULT_COUNT, data);
+    apb_write(ADDR_FAULT_STATUS, 32'h1);
+    apb_read(ADDR_FAULT_COUNT, data);
+    apb_read(ADDR_FAULT_STATUS, data);
+    fault_pct = 0;
+    repeat (4) mid_cycle();
+  endtask
+
+  // Random strobes, faults, clears and reads
+  task automatic random_phase(int cycles);
+    logic [31:0] data;
+    longint stop = cycle + longint'(cycles);
+    logic [APB_ADDR_W-1:0] fault_regs[3] = '{ADDR_FAULT_STATUS, ADDR_FAULT_PC, ADDR_FAULT_COUNT};
+    set_drive(DRIVE_RANDOM);
+    while (cycle < stop) begin
+      int pick = $urandom_range(99);
+      fault_pct = (pick < 50) ? 90 : 5;
+      if (pick < 60) apb_read(counter_addr($urandom_range(NUM_CNT - 1)), data);
+      else if (pick < 85) apb_read(fault_regs[$urandom_range(2)], data);
+      else if (pick < 89) apb_write(ADDR_COUNTER_CTRL, 32'($urandom_range(1)));
+      else if (pick < 92) apb_write(ADDR_FAULT_STATUS, 32'($urandom_range(1)));
+      else repeat ($urandom_range(1, 40)) mid_cycle();
+    end
+    fault_pct = 0;
+  endtask
+
+  // Reset in the middle of counting and faulting
+  task automatic reset_phase();
+    logic [31:0] data;
+    set_drive(DRIVE_RANDOM);
+    fault_pct = 50;
+    repeat (300) mid_cycle();
+    rst_n = 1'b0;
+    repeat (3) mid_cycle();
+    rst_n = 1'b1;
+    fault_pct = 0;
+    apb_read(ADDR_CYCLE_COUNT, data);
+    for (int k = 0; k < NUM_CNT; k++) apb_read(counter_addr(k), data);
+    apb_read(ADDR_FAULT_STATUS, data);
+    apb_read(ADDR_FAULT_PC, data);
+    apb_read(ADDR_FAULT_COUNT, data);
+  endtask
+
+  // Watchdog
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $display("FAIL: tb_apb_regs (watchdog after %0d cycles)", WATCHDOG_CYCLES);
+    $fatal(1);
+  end
+
+  initial begin
+    logic [31:0] data;
+    seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+    errors = 0;
+    cycle = 0;
+    reads_checked = 0;
+    clears_seen = 0;
+    saturated_faults = 0;
+    for (int k = 0; k < NUM_CNT; k++) wraps_seen[k] = 0;
+    drive_mode = DRIVE_IDLE;
+    drive_cause = 0;
+    fault_pct = 0;
+    fault_quiet = 1'b0;
+    warp_state = '0;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = '0;
+    pwdata = '0;
+    pstrb = '0;
+    model_reset();
+    rst_n = 1'b0;
+    repeat (4) mid_cycle();
+    rst_n = 1'b1;
+
+    // Reset values, with CYCLE_COUNT at 1 in the second cycle after reset
+    apb_read(ADDR_CYCLE_COUNT, data);
+    if (data !== 32'd1)
+      report($sformatf("CYCLE_COUNT reads %0d in the second cycle after reset", data));
+    apb_read(ADDR_FAULT_STATUS, data);
+    apb_read(ADDR_FAULT_COUNT, data);
+
+    wrap_phase();
+    clear_phase();
+    saturation_phase();
+    random_phase(RANDOM_CYCLES);
+    reset_phase();
+    wrap_phase();
+
+    $display(
+        "tb_apb_regs: width %0d, %0d cycles, %0d reads checked, %0d clears, %0d faults past the top",
+        WIDTH, cycle, reads_checked, clears_seen, saturated_faults);
+    for (int k = 0; k < NUM_CNT; k++) begin
+      if (wraps_seen[k] == 0)
+        report($sformatf("%s was never read across its wrap", counter_name(k)));
+    end
+    if (saturated_faults < SPAN) report("FAULT_COUNT was not driven far past its top value");
+    if (errors == 0) begin
+      $display("PASS: tb_apb_regs");
+      $finish;
+    end else begin
+      $display("FAIL: tb_apb_regs (%0d errors)", errors);
+      $fatal(1);
+    end
+  end
+
+  // Assertions
+  a_pready_outside_reset :
+  assert property (@(posedge clk) pready === rst_n)
+  else report("PREADY does not follow reset");
+  a_no_launch :
+  assert property (@(posedge clk) disable iff (!rst_n) launch_valid === 1'b0)
+  else report("a launch came out with no LAUNCH_CMD write");
+  a_read_data_known :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && penable |-> !$isunknown(prdata))
+  else report("read data unknown in an access phase");
+
+endmodule
