@@ -965,6 +965,7 @@ module tb_top;
 
   `include "cws_tb_tests.svh"
   `include "cws_tb_barrier_tests.svh"
+  `include "cws_tb_status_tests.svh"
 
   // Test selection
   initial begin
