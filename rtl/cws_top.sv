@@ -359,7 +359,9 @@ module cws_top
   end
 
   // Dispatch
-  cws_dispatch u_dispatch (
+  cws_dispatch #(
+      .DIVERGENCE(DIVERGENCE)
+  ) u_dispatch (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
       .i_coll_busy         (coll_busy),
