@@ -495,7 +495,9 @@ module cws_div_barrier
         end
       end
 
-      STATE_SELECT: ;
+      STATE_SELECT: begin
+        // Arrival and the candidate step, below
+      end
 
       STATE_PICK: begin
         state_nxt = STATE_GROUP;
