@@ -684,7 +684,8 @@ A launch makes every thread of the launch mask active and every other thread
 exited, clears every barrier's valid bit and the slot count, and makes the
 lowest-numbered thread of the launch mask the elected thread (thread 0 for an
 empty mask). A warp with no live thread, which only a launch with an empty
-mask gives, sends EXIT at its first control micro-op, whatever its opcode.
+mask gives, sends EXIT at its first control micro-op (an unknown opcode
+faults at issue before it gets there).
 
 Control micro-ops
 ~~~~~~~~~~~~~~~~~
