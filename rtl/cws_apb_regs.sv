@@ -116,6 +116,7 @@ module cws_apb_regs
   logic [       COUNTER_W-1:0]                issue_count_r;
   logic [NUM_STALL_CAUSES-1:0][COUNTER_W-1:0] stall_count_r;
   logic [NUM_STALL_CAUSES-1:0]                stall_charge_r;
+  logic [NUM_STALL_CAUSES-1:0][COUNTER_W-1:0] stall_value;
 
   // Read values
   logic [      APB_DATA_W-1:0]                config_value;
@@ -247,7 +248,7 @@ module cws_apb_regs
       if (i_paddr == (ADDR_STALL_BASE + APB_ADDR_W'(4 * k))) begin
         mapped = 1'b1;
         read_only = 1'b1;
-        read_data = APB_DATA_W'(stall_count_r[k] + COUNTER_W'(stall_charge_r[k]));
+        read_data = APB_DATA_W'(stall_value[k]);
       end
     end
   end
@@ -383,6 +384,13 @@ module cws_apb_regs
       fault_cause_r <= FAULT_NONE;
       fault_pc_r <= '0;
       fault_count_r <= '0;
+    end
+  end
+
+  // Stall counts with the charge still pending, wrapping at the counter width
+  always_comb begin
+    for (int k = 0; k < NUM_STALL_CAUSES; k++) begin
+      stall_value[k] = stall_count_r[k] + COUNTER_W'(stall_charge_r[k]);
     end
   end
 
