@@ -517,11 +517,21 @@ task automatic check_fault_alignment();
   if (together == 0) fail("fault: no round raised the two faults in one cycle");
 endtask
 
+// The barrier build's clash needs a regroup first, so its control micro-op
+// issues some 20 cycles later after release and the sweep reaches further
+`ifdef CWS_DIV_BARRIER
+localparam int FAULT_OFFSET_LAST = 40;
+`else
+localparam int FAULT_OFFSET_LAST = 14;
+`endif
+
 task automatic test_two_faults();
   status_watch = 1'b1;
   start_clean();
   for (int order = 0; order < 2; order++) begin
-    for (int offset = -6; offset <= 14; offset++) fault_pair_round(2, 9, order == 1, offset);
+    for (int offset = -6; offset <= FAULT_OFFSET_LAST; offset++) begin
+      fault_pair_round(2, 9, order == 1, offset);
+    end
   end
   check_fault_alignment();
   status_watch = 1'b0;
