@@ -36,7 +36,7 @@ longint var_last_offer[2][NUM_WARPS];
 longint var_last_return[2][NUM_WARPS];
 bit var_holding[2];
 logic [1:0] var_at_limit;
-logic faults_met_pulse;
+logic faults_met_seen;
 
 string status_test_names[] = '{
     "stall_pipeline_exact",
@@ -54,7 +54,7 @@ end
 initial begin
   status_watch = 1'b0;
   var_at_limit = '0;
-  faults_met_pulse = 1'b0;
+  faults_met_seen = 1'b0;
   var_clear();
 end
 
@@ -494,7 +494,7 @@ task automatic check_fault_alignment();
     if (issue_send == div_send) begin
       together++;
       note = " raised together";
-      faults_met_pulse <= 1'b1;
+      faults_met_seen = 1'b1;
       if (!((p.issue_event == issue_send && p.div_event == issue_send + 1)
           || (p.div_event == div_send && p.issue_event == div_send + 1)))
         fail($sformatf(
@@ -509,7 +509,6 @@ task automatic check_fault_alignment();
         p.issue_warp, p.div_warp, p.offset, p.issue_fill, p.div_trace, p.issue_event, p.div_event,
         note);
     @(negedge clk);
-    faults_met_pulse <= 1'b0;
   end
   $display(
       "INFO fault delays: %0d cycles from the fill, %0d from the control issue, %0d rounds together",
@@ -711,4 +710,4 @@ cover property (@(posedge clk) disable iff (!rst_n)
     event_out.warp
 ));
 c_faults_raised_together :
-cover property (@(posedge clk) disable iff (!rst_n) faults_met_pulse);
+cover property (@(posedge clk) disable iff (!rst_n) faults_met_seen);
