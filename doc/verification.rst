@@ -12,9 +12,11 @@ Where the two disagree, the specification decides.
 Testbench structure
 -------------------
 
-``tb_top`` instantiates ``cws_top`` at full size in the stack build. All
-inputs are driven at the falling clock edge and all outputs are sampled at
-the rising edge, so both simulators see the same cycle-accurate behaviour.
+``tb_top`` instantiates ``cws_top`` at full size. It builds the barrier build
+when the define ``CWS_DIV_BARRIER`` is set and the stack build otherwise, and
+it sets the reference model to the same build. All inputs are driven at the
+falling clock edge and all outputs are sampled at the rising edge, so both
+simulators see the same cycle-accurate behaviour.
 Every model draws random numbers from its own xorshift generator seeded from
 ``+seed``, and no model depends on initial values of the design.
 
@@ -26,11 +28,13 @@ Every model draws random numbers from its own xorshift generator seeded from
      - What it does
    * - Reference model
      - ``cws_ref_model_pkg`` holds the register values of every warp and
-       lane, the active and live masks, the 8-entry reconvergence stack, the
-       CTA state and a memory. It steps a warp each time the issue trace
-       shows it, so it checks the pc and mask of every issued micro-op and
-       predicts the operand values, the load values and the events of the
-       warp.
+       lane, the active and live masks, the CTA state and a memory. In the
+       stack build it holds the 8-entry reconvergence stack. In the barrier
+       build it holds every thread's pc and state, the 16 convergence
+       barriers, the elected thread and the slot count, and runs the
+       regroup steps. It steps a warp each time the issue trace shows it,
+       so it checks the pc and mask of every issued micro-op and predicts
+       the operand values, the load values and the events of the warp.
    * - Front end
      - Sends each warp's program from the LAUNCH or RESUME pc, stops after a
        control micro-op, and stops for good at EXIT or FAULT. It refills the
@@ -192,7 +196,13 @@ would give a different result.
 
 * A fault at issue (bad unit, bad control opcode, register out of range) is
   not traced. A stack fault (overflow, underflow, orphan SYNC) is found when
-  the control micro-op resolves, so that micro-op is traced.
+  the control micro-op resolves, so that micro-op is traced. The same holds
+  for a barrier clash and a deadlock in the barrier build.
+* In the barrier build the model resolves a control micro-op, with its
+  regroup, when the micro-op is traced. The RESUME, EXIT or FAULT it expects
+  for the warp therefore follows the order of the warp's micro-ops, and a
+  warp that arrives at its CTA barrier has its next group elected at that
+  moment.
 * EXIT that leaves live threads pops as SYNC does but without the orphan
   check. In every test an EXIT inside a divergent region has a
   reconvergence entry below it, so both readings agree.
@@ -200,7 +210,9 @@ would give a different result.
   of which registers are known and compares only those. Every kernel writes
   its registers before it reads them.
 * The model applies a store to its memory when the store issues. This gives
-  the right order because warps share data only across a CTA barrier.
+  the right order because warps share data only across a CTA barrier, and
+  the groups of one warp share it through the LSU, which performs one warp's
+  requests in issue order.
 * A reset drops the model's in-flight work and takes the memory from the LSU
   model, because stores that were never performed are lost.
 * The first cycle after reset is the cycle at whose end the block first sees
@@ -213,9 +225,18 @@ Tests
 -----
 
 Each test is selected with ``+test=NAME`` and ``+seed=N`` and ends with one
-``PASS: NAME`` or ``FAIL: NAME (<n> errors)`` line. The list that CI runs,
-one ``NAME SEED`` a line, is in ``dv/tests/tests.txt``. Findings in the
-last column refer to the rows of the Cuyuni-WS design review.
+``PASS: NAME`` or ``FAIL: NAME (<n> errors)`` line. The stack build's list,
+one ``NAME SEED`` a line, is in ``dv/tests/tests.txt`` and the barrier
+build's in ``dv/tests/tests_barrier.txt``. Findings in the last column refer
+to the rows of the Cuyuni-WS design review.
+
+Every test runs in both builds, except ``stack_overflow_fault`` (stack build)
+and the ``barrier_`` tests (barrier build). Tests with divergence build their
+regions with builder helpers that emit an if/else or loop region as SSY, BRA
+and SYNC in the stack build, and as BSSY ``n``, BRA and BSYNC ``n`` in the
+barrier build, where the not-taken path branches over the taken one to the
+BSYNC. Regions that can be live together get different barrier numbers.
+Where a test needs another program in the barrier build, the table says so.
 
 .. list-table::
    :header-rows: 1
@@ -239,7 +260,9 @@ last column refer to the rows of the Cuyuni-WS design review.
    * - ``nested_divergence_full_depth``
      - Four nested if-else levels (SSY plus divergent BRA each) reach 8 stack
        entries, with uniformly taken, never taken and unconditional branches
-       at the innermost level, under four launch masks.
+       at the innermost level, under four launch masks. In the barrier build
+       the 15 regions use barriers 0 to 14 inside a region on barrier 15, and
+       every barrier must be used under the first three masks.
      -
    * - ``partial_exit_divergent``
      - Threads exit on one path of nested divergent regions, the rest
@@ -247,7 +270,10 @@ last column refer to the rows of the Cuyuni-WS design review.
      - 4
    * - ``cta_barrier_diverged``
      - Four warps reach BAR on one path while the other path waits on the
-       stack, exchanging stored data across the barrier.
+       stack, exchanging stored data across the barrier. In the barrier build
+       each warp splits into three groups by two nested regions, and each
+       group stores and reaches its own BAR in turn. The warp must arrive
+       with three groups, then once more with one after the regions.
      -
    * - ``gto_back_to_back_issue``
      - One warp issues on consecutive cycles under greedy-then-oldest, and
@@ -364,20 +390,30 @@ last column refer to the rows of the Cuyuni-WS design review.
        allocation), bad unit 5 to 7 over a register fault, bad control
        opcodes (BSSY, BSYNC, 9, 255), SYNC on an empty stack and an orphan
        SYNC, each with FAULT_STATUS, FAULT_PC, FAULT_COUNT and their clear.
+       The barrier build takes SSY and SYNC as the bad opcodes, and a barrier
+       clash and a deadlock in place of the two stack faults.
+     -
+   * - ``other_build_ctrl_faults``
+     - The two reconvergence opcodes of the other build (BSSY and BSYNC in
+       the stack build, SSY and SYNC in the barrier build) fault at issue
+       with cause 3, on a warp of their own and on the taken path of a
+       divergent region.
      -
    * - ``fault_count_and_clear``
      - Five faults of different causes on five warps, one after another.
        FAULT_COUNT counts each while FAULT_STATUS and FAULT_PC keep the
        first. A write with bit 0 low changes nothing, a write of 1 clears
        all three, and the next two faults count from 1 with the first of
-       them kept.
+       them kept. The barrier build takes a barrier clash and a deadlock
+       in place of the two stack faults.
      -
    * - ``warp_status_states``
      - One WARP_STATUS read shows all four states at once: a warp active with
        its micro-ops withheld by the front end, a warp waiting at BAR, a warp
        draining after EXIT and one draining after a fault, each with a load
        held in the LSU. The two draining warps go idle once their loads
-       return.
+       return. In the barrier build an EXIT waits for the warp's loads, so
+       there the warp that drains after EXIT holds an SFU result instead.
      -
    * - ``cta_barrier_after_fault``
      - A warp faults with loads held in the LSU. The three other warps of its
@@ -412,7 +448,12 @@ last column refer to the rows of the Cuyuni-WS design review.
        flags, nested if-else, divergent loops, BAR, about one warp in ten
        ending in a fault, random launch masks, fill gaps, SFU and LSU
        backpressure and latency, LSU holds, random policy writes, two waves
-       of launches.
+       of launches. In the barrier build the regions of one block share a
+       convergence barrier and nested blocks get others, starting from a
+       random number. The barrier build also draws uniformly taken, never
+       taken, R255 and unconditional branches over a few operations, and one
+       region per program whose taken lanes (those below a random count up
+       to 8) exit.
      -
    * - ``perf_alu``
      - Issue rate over 20,000 cycles, 16 warps, independent two-source ALU
@@ -429,6 +470,47 @@ last column refer to the rows of the Cuyuni-WS design review.
      - Issue rate of alternating ALU and FMA work over 5,000 cycles, reported
        without a target.
      - 15
+   * - ``barrier_election_lock_holder``
+     - Threads 0 and 31 spin on a flag at one pc, threads 1 and 30 at
+       another, and thread 15 holds the flag in a loop of 160 slots at a
+       third. After each yield of the holder the groups must run in the
+       order that the election rule gives (1 and 30, 0 and 31, 1 and 30,
+       then 15), and no more than 31 spinning groups may run between two
+       runs of the holder.
+     -
+   * - ``barrier_bssy_clash``
+     - An outer if/else under barrier 0 whose arms both run BSSY 1. The
+       first arm yields after 64 slots inside its region, and the second
+       BSSY 1 faults with cause 8 at its pc with nothing issued after it.
+       BSSY again on a barrier whose live members are all in the group (a
+       loop top), and after the other members exited, must not fault.
+     -
+   * - ``barrier_exit_completes_bsync``
+     - One group parks at BSYNC 0 and the other members exit afterwards, so
+       the EXIT releases the barrier (two warps, one with a partial launch
+       mask). In a third warp the members exit first and the BSYNC releases
+       without them.
+     -
+   * - ``barrier_deadlock_fault``
+     - The example of the specification (threads 0 to 3 parked at B0,
+       threads 4 to 7 at B1) and a warp with some threads at BSYNC and the
+       rest at BAR fault with cause 7 at the pc of the micro-op that ended
+       the last group. The other warp of the second CTA, waiting at BAR, is
+       released once the faulted warp has drained.
+     -
+   * - ``barrier_spin_lock``
+     - An intra-warp spin lock on four warps. A turn word in memory names
+       the lane that may enter, each lane adds its number to a sum, holds
+       the lock for 1 to 37 loop iterations and passes the turn on. A holder
+       that runs past 64 slots yields to the spinners, which see no change
+       of the turn until they yield back, so the test completes only under
+       the 64-slot rotation. Each sum must be 496.
+     -
+   * - ``barrier_empty_launch_mask``
+     - Three warps launched with an empty mask run a few operations and send
+       EXIT at their first control micro-op (BSSY, BAR, BRA). The one at BAR
+       is in a CTA of two, whose other warp waits at BAR until it has exited.
+     -
 
 Cover points
 ------------
@@ -554,6 +636,44 @@ The tests named below are the ones that hit each point at the listed seeds.
   read 2 or more since the last clear (``fault_count_and_clear``,
   ``stack_overflow_fault``).
 
+The points above are those of the stack build. The barrier build has the
+same points except the four of the reconvergence stack
+(``c_fault_stack_over``, ``c_fault_stack_under``, ``c_fault_orphan_sync``
+and ``c_stack_full``), and it adds the points below, which exist only in the
+barrier build, so each build's coverage run expects only its own points. The
+regroup points come from the model's record of the control micro-op that the
+trace shows. In the barrier build the shared points are hit by the same
+tests as above, apart from the stack tests, except that
+``c_branch_divergent_backward`` also comes from ``barrier_spin_lock`` and
+``c_exit_partial`` also from ``barrier_bssy_clash`` and
+``barrier_exit_completes_bsync``.
+
+* ``c_fault_deadlock`` and ``c_fault_barrier_clash`` count FAULT events with
+  causes 7 and 8 (``barrier_deadlock_fault``, ``barrier_bssy_clash``,
+  ``fault_causes_and_status`` and ``fault_count_and_clear``).
+* ``c_barrier_split`` counts a divergent BRA that splits a group. Every test
+  with a divergent region and the random tests hit it.
+* ``c_barrier_release_by_bsync`` and ``c_barrier_release_by_exit`` count
+  regroups after a BSYNC or an EXIT that release a convergence barrier.
+  Release by BSYNC comes from every test with a region that reconverges,
+  release by EXIT from ``barrier_exit_completes_bsync``,
+  ``partial_exit_divergent``, ``reset_with_loads_in_flight`` and the random
+  tests.
+* ``c_barrier_yield`` counts a group that yields at the 64-slot limit
+  (``barrier_election_lock_holder``, ``barrier_spin_lock``,
+  ``barrier_bssy_clash``, the loop of ``cta_release_with_fault_and_branch``,
+  ``reset_with_loads_in_flight`` and most random seeds).
+  ``c_barrier_yield_same_pc`` counts a yield after which no ready thread is
+  at another pc, so the yielding pc is elected again
+  (``cta_release_with_fault_and_branch``, ``barrier_spin_lock``, the same
+  random seeds).
+* ``c_barrier_election_wrap`` counts an election whose search passes the last
+  thread and goes on from thread 0, or comes back to the previously elected
+  thread. The lock, spin-lock, exit, loop, nesting and random tests hit it.
+* ``c_barrier_arrival_groups`` counts a warp that arrives at its CTA barrier
+  with threads that reached BAR in more than one group
+  (``cta_barrier_diverged``).
+
 No situation at the ports makes cause 5 (pipeline) certain, because the
 specification does not give the cycle in which a filled micro-op becomes
 eligible. Cause 5 is checked only as bounded: it is 0 in every steady phase
@@ -613,37 +733,21 @@ above was hit. The misses are the saturation of FAULT_COUNT and a stack pop
 that runs past the bottom, which the stack proof shows to be unreachable for
 EXIT.
 
-Not covered yet: the barrier build (not built), a deterministic cause 5
-(pipeline) phase, FAULT_COUNT saturation and counter wrap, and two faults in
-one cycle.
+The barrier build's list was run under Verilator only, at the seeds in
+``dv/tests/tests_barrier.txt``. Every test passed except
+``two_faults_one_cycle``, whose sweep does not reach the cycle in which both
+faults are raised together in this build and which is listed as a known
+issue. The figures were an ALU issue rate of 1.000, an FMA issue rate of
+0.993, 3 cycles for every one of 1,816 dispatches, a longest round-robin gap
+of 16 issue cycles, 26 cycles from a load result to its first use under the
+ALU stream (3 in the stack build) and a mixed rate of 0.938.
+Besides the listed seeds, ``random`` passed on seeds 1 to 10 and 12 to 21,
+and ``random_long`` on seeds 3, 8, 41 and 42. In
+``barrier_election_lock_holder`` at most 3 spinning groups ran between two
+runs of the holder, and each warp of ``barrier_spin_lock`` yielded 62 times
+in 5,209 micro-ops. A Verilator run of the whole barrier list with
+``--coverage-user`` hit every cover point of the barrier build.
 
-Planned tests for the barrier build
------------------------------------
-
-The barrier build is specified but not built. These tests are planned for it
-and will use the same model, extended with per-thread pcs.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 32 68
-
-   * - Test
-     - What it checks
-   * - ``barrier_election_lock_holder``
-     - Threads 0 and 31 spin at one pc, threads 1 and 30 at another, and
-       thread 15 holds the lock at a third. With the search starting after
-       the previously elected thread, thread 15 runs within two yields.
-   * - ``barrier_bssy_clash``
-     - An outer if/else under barrier 0 whose arms both run BSSY 1. The
-       second BSSY 1 faults with ``FAULT_BARRIER_CLASH`` and changes nothing.
-   * - ``barrier_exit_completes_bsync``
-     - One group parks at BSYNC 0 and the other group exits. The parked
-       group is released.
-   * - ``barrier_deadlock_fault``
-     - Every live thread waits at a convergence barrier that cannot release.
-       The warp faults with ``FAULT_DEADLOCK``.
-   * - ``barrier_spin_lock``
-     - A spin lock with the holder in every lane in turn makes progress
-       under the 64-slot yield.
-   * - ``partial_exit_divergent``
-     - The stack build's test, run on the barrier build.
+Not covered yet: a deterministic cause 5 (pipeline) phase, FAULT_COUNT
+saturation and counter wrap, and two faults in one cycle. The barrier build
+has not been run under the simulator.

@@ -469,7 +469,7 @@ package cws_ref_model_pkg;
       endcase
     endfunction
 
-    // Barrier build: thread states, convergence barriers and regroup
+    // Thread states, convergence barriers and regroup of the barrier build
     function void barrier_clear(int w, lanes_t mask);
       cws_ref_warp m = warps[w];
       m.elected = 0;
@@ -555,7 +555,7 @@ package cws_ref_model_pkg;
       m.elections++;
     endfunction
 
-    // Release, CTA arrival and election; p is the pc of the micro-op that ended the group
+    // Release, CTA arrival and election after the micro-op at pc p
     function void regroup(int w, int unsigned p, bit yielded = 0, int unsigned yield_pc = 0,
                           bit by_bsync = 0, bit by_exit = 0);
       cws_ref_warp m = warps[w];
@@ -563,8 +563,9 @@ package cws_ref_model_pkg;
 
       for (int n = 0; n < NUM_CBARRIERS; n++) begin
         lanes_t parked = '0;
-        for (int l = 0; l < NUM_LANES; l++)
-        parked[l] = m.thread_state[l] == TS_PARKED && m.parked_at[l] == n;
+        for (int l = 0; l < NUM_LANES; l++) begin
+          parked[l] = m.thread_state[l] == TS_PARKED && m.parked_at[l] == n;
+        end
         if (parked == '0) continue;
         if (m.bar_valid[n] && (m.bar_mask[n] & m.live & ~parked) != '0) continue;
         for (int l = 0; l < NUM_LANES; l++) begin

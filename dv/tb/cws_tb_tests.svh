@@ -1898,6 +1898,9 @@ task automatic test_policy_timing();
 endtask
 
 // WARP_STATUS with warps active, waiting, draining after EXIT and after a fault
+// In the barrier build an EXIT is dispatched only after the warp's loads
+// have returned, so the warp that drains after EXIT holds an SFU result
+// there instead of a load.
 task automatic test_warp_status();
   cws_builder b;
   uop_t bad;
@@ -1905,13 +1908,16 @@ task automatic test_warp_status();
   longint start;
   lsu_port.lat_min = HOLD;
   lsu_port.lat_max = HOLD;
+  sfu_port.lat_min = HOLD;
+  sfu_port.lat_max = HOLD;
   start_clean();
   fe.gap[0] = HOLD;
   launch(0, perf_kernel(0, 0, 20));
   launch(1, bar_then_work(1, 10), '1, 1, 2);
   b = new();
   prologue(b, 2, 8);
-  void'(b.load(8, 1, 0));
+  if (BUILD == DIV_BARRIER) void'(b.sfu(SFU_MIX, 8, 2));
+  else void'(b.load(8, 1, 0));
   void'(b.exit_op());
   launch(2, b.prog);
   b = new();
@@ -1923,7 +1929,7 @@ task automatic test_warp_status();
   void'(b.exit_op());
   launch(3, b.prog);
   start = cycle;
-  while (lsu_port.accepted < 2 || model.warps[1].state != MW_WAITING
+  while (lsu_port.accepted + sfu_port.accepted < 2 || model.warps[1].state != MW_WAITING
          || model.warps[2].state != MW_DONE || model.warps[3].state != MW_DONE
          || model.warps[2].expected.size() > 0 || model.warps[3].expected.size() > 0)
     wait_limit(start, 3000, "warps never reached their states");
@@ -1933,8 +1939,9 @@ task automatic test_warp_status();
              | (32'(WARP_WAITING) << 2) | WARP_ACTIVE);
   apb_expect(ADDR_FAULT_STATUS, (FAULT_BAD_UNIT << 8) | (3 << 4) | 1, 32'h0000_0FF1);
   apb_expect(ADDR_FAULT_PC, fault_pc);
-  // The loads return, the two draining warps go idle
+  // The results return, the two draining warps go idle
   release_port(lsu_port);
+  release_port(sfu_port);
   wait_idle(4'b1100);
   apb_expect(ADDR_WARP_STATUS, (32'(WARP_WAITING) << 2) | WARP_ACTIVE);
   fe.gap[0] = 0;
