@@ -59,6 +59,7 @@ done
 include tools/synth.mk
 include formal/formal.mk
 include mutants/mutants.mk
+include mutants/proof_strength.mk
 include coverage/coverage.mk
 include tools/gate.mk
 include tools/pnr.mk

@@ -617,6 +617,195 @@ Not covered yet: the barrier build (not built), a deterministic cause 5
 (pipeline) phase, FAULT_COUNT saturation and counter wrap, and two faults in
 one cycle.
 
+Formal proofs
+-------------
+
+The proofs run under SymbiYosys at the proof size (4 warps, 4 lanes, 2 banks,
+2 collectors, 16 bank rows). Each one is a property module in ``formal/``
+that instantiates the units under proof, constrains their free inputs to the
+rules of the interface specification and asserts the property. Every
+property is also written as a concurrent assertion in a checker that is bound
+into the design (``cws_sva_bind.sv``), so every top-level test checks it at
+full size. ``make formal`` runs all proofs in parallel and prints one line per
+proof with its result, its kind and its run time. A proof that fails, runs
+out of time or ends undecided fails the target.
+
+The block's properties and the proofs that cover them are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Property
+     - Proofs
+   * - (1) Every operand read returns the latest earlier write of its warp
+       in program order.
+     - ``read_order.bmc`` over the operand path, ``rf_bank`` for one bank
+   * - (2) Each issued micro-op is dispatched exactly once, and each result
+       is written exactly once.
+     - ``collector`` and ``writeback``
+   * - (3) No bank is booked twice in a cycle.
+     - ``collector`` for the bank reads and ``writeback`` for the
+       register-file writes and the write-buffer credits
+   * - (4) A ready warp issues within ``NUM_WARPS`` issue cycles under
+       round-robin.
+     - ``scheduler``
+   * - (5) The active threads plus the stacked or barrier-held threads always
+       equal the warp's live threads.
+     - ``div_stack.warp0`` to ``div_stack.warp3`` (stack build) and
+       ``div_barrier`` (barrier build)
+
+The run times below come from one ``make formal FORMAL_JOBS=3`` run, which
+took 363 s in all.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 11 19 13 10 19 18 10
+
+   * - Proof
+     - Property
+     - Units
+     - Kind
+     - Assumptions on the inputs
+     - Left out
+     - Run time
+   * - ``read_order.bmc``
+     - (1) Every operand of a tracked register, delivered on the ALU, FMA,
+       SFU or LSU port, equals the latest earlier write of the tracked warp
+       in program order, in every lane written since reset. The warp also
+       issues its micro-ops in the order of their fills.
+     - micro-op buffers, scheduler, scoreboard, collectors with reuse, bank
+       arbiter, both banks with their write buffers, dispatch, writeback
+     - bounded, depth 15
+     - Reset in the first cycle only. Every warp is active from reset with 8
+       registers at allocation base of its own number. Fills go to warps 0
+       and 1, with units ALU, FMA, SFU and LSU and registers R0 to R6 and
+       R255. Active mask and policy are free in every cycle. ALU and FMA
+       return exactly one result 4 or 6 cycles after each dispatch with a
+       destination. The SFU and LSU each hold up to two dispatches and return
+       each exactly once, in any order, with its header, holding a result
+       until it is taken.
+     - The APB registers, the warp table, launch, exit, faults and flushes,
+       the divergence unit and control micro-ops, warps 2 and 3, and lanes
+       not yet written (their launch value is not checked). The depth is
+       below the 22 cycles that a full write buffer with its drain needs.
+     - 219 s
+   * - ``read_order.cover``
+     - Reachability under the assumptions of ``read_order.bmc``: one trace
+       fills a write buffer, drains it empty, and writes a fixed-latency
+       result while an older variable-latency result is still out.
+     - as ``read_order.bmc``
+     - covered within depth 22
+     - as ``read_order.bmc``
+     - Only shows the scenario is reachable, proves nothing about it.
+     - 39 s
+   * - ``rf_bank``
+     - (1) for one bank: a read returns the latest earlier write of every
+       lane of a tracked row.
+     - one bank with its RAM and write buffer
+     - bounded, depth 11
+     - Reset in the first cycle only. Used plus booked entries never exceed
+       four, a write comes only with a free entry, no read while the drain
+       is urgent.
+     - The arbiter, the credits and the rest of the path.
+     - 74 s
+   * - ``collector``
+     - (2) and (3): only a held micro-op is dispatched, unchanged since
+       issue, and a collector is busy exactly while it holds one. Every bank
+       read serves a slot that asks for that row.
+     - collectors, bank arbiter, dispatch
+     - induction
+     - Reset in the first cycle only. Issue only into a free collector, with
+       a known unit. Bank data, write releases, flushes, unit readies and
+       writeback signals are free.
+     - Operand values, scoreboard, writeback.
+     - 10 s
+   * - ``writeback``
+     - (2) and (3): one register-file write per cycle, no writeback slot
+       booked twice, every fixed and variable result written exactly once in
+       its slot or in queue order with its mask, used plus booked
+       write-buffer entries at most four.
+     - dispatch, writeback, both banks
+     - bounded, depth 11
+     - Reset in the first cycle only. Collector age is a strict order of the
+       busy collectors, a busy collector holds a known unit, no read on a
+       bank whose drain is urgent, variable results held until taken. ALU and
+       FMA return exactly one result at their latency.
+     - Collectors and issue, whose outputs are free inputs here.
+     - 74 s
+   * - ``scheduler``
+     - (4) A warp that stays ready issues within ``NUM_WARPS`` issue cycles
+       under round-robin, and a ready warp with a free collector never sees
+       an idle issue slot.
+     - scheduler
+     - induction
+     - Reset in the first cycle only, round-robin policy throughout, the
+       tracked warp stays ready until it issues.
+     - Greedy-then-oldest, and the scoreboard and buffers behind the
+       eligibility inputs.
+     - 3 s
+   * - ``div_stack.warp0`` to ``div_stack.warp3``
+     - (5) In the stack build the active threads, together with the stacked
+       threads ANDed with the live mask, equal the live threads.
+     - divergence unit of the stack build with its stack RAM
+     - induction, one task per warp
+     - Reset in the first cycle only. A request is held until taken, only an
+       idle warp is launched, and a request carries its warp's active mask.
+     - The barrier build.
+     - 64 to 85 s each
+   * - ``div_barrier``
+     - (5) in the barrier build.
+     - divergence unit of the barrier build
+     - not yet run
+     - not yet run
+     - not yet run
+     - not yet run
+
+The tracked warp and register of ``read_order.bmc`` are free constants. Of
+that warp's writes to that register the front end marks at most one, in bit
+0 of the immediate, which the block only passes to the port. The units return
+bit 0 of every lane as 1 for the marked write and 0 for every other result.
+A read that returns any write but the expected one, or a value of another
+register, then shows the wrong bit for some choice of the mark. The proof
+drives the issue stage below the warp table, so launch, exit and fault, and
+the reuse invalidation they cause, are left to the tests.
+
+The simulation checker of the same property, ``cws_read_order_sva``, follows
+every warp and register at full size with real values. It numbers the
+micro-ops in issue order, records the latest write of every lane, takes the
+value each write's unit returns, and compares every operand of a written
+lane on every port in its dispatch cycle.
+
+Proof strength
+~~~~~~~~~~~~~~
+
+``make proof-strength`` applies each planted bug of
+``mutants/proof_strength.tsv`` to a copy of ``rtl/`` and runs the named
+proof on it. It passes only when every proof fails with a counterexample.
+These are deliberate test bugs and never part of the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 42 20 30
+
+   * - Bug
+     - Change
+     - Proof
+     - Result
+   * - p01
+     - The scoreboard drops its pending-read check, so a write may issue
+       while an older read of the register waits in a collector.
+     - ``read_order.bmc``
+     - Not caught. The proof still passes at depth 15. A younger write can
+       overtake the waiting read only after urgent drains have kept the read
+       off its bank for several cycles, which takes a longer trace than the
+       proved depth.
+   * - p02
+     - A write release no longer clears a matching reuse copy in the
+       collector.
+     - ``read_order.bmc``
+     - Caught. The proof fails at step 14 on the ALU port.
+
 Planned tests for the barrier build
 -----------------------------------
 

@@ -383,6 +383,312 @@ module cws_bank_arbiter_sva
 
 endmodule
 
+// Every operand is the latest earlier write of its warp in program order
+module cws_read_order_sva
+  import cws_pkg::*;
+(
+    input logic                           i_clk,
+    input logic                           i_rst_n,
+    input logic      [     NUM_WARPS-1:0] launch_pulse,
+    input logic                           issue_valid,
+    input logic      [        COLL_W-1:0] issue_coll,
+    input issue_t                         issue,
+    input logic                           dispatch_valid,
+    input logic      [        COLL_W-1:0] dispatch_coll,
+    input issue_t    [NUM_COLLECTORS-1:0] coll_uop,
+    input logic                           o_alu_valid,
+    input operands_t                      o_alu_operands,
+    input logic                           o_fma_valid,
+    input operands_t                      o_fma_operands,
+    input logic                           o_sfu_valid,
+    input logic                           i_sfu_ready,
+    input operands_t                      o_sfu_operands,
+    input logic                           o_lsu_valid,
+    input logic                           i_lsu_ready,
+    input operands_t                      o_lsu_operands,
+    input logic                           i_alu_result_valid,
+    input logic      [        WARP_W-1:0] i_alu_result_warp,
+    input logic      [         REG_W-1:0] i_alu_result_dst,
+    input row_data_t                      i_alu_result_data,
+    input logic                           i_fma_result_valid,
+    input logic      [        WARP_W-1:0] i_fma_result_warp,
+    input logic      [         REG_W-1:0] i_fma_result_dst,
+    input row_data_t                      i_fma_result_data,
+    input logic                           i_sfu_result_valid,
+    input logic                           o_sfu_result_ready,
+    input vres_t                          i_sfu_result,
+    input row_data_t                      i_sfu_result_data,
+    input logic                           i_lsu_result_valid,
+    input logic                           o_lsu_result_ready,
+    input vres_t                          i_lsu_result,
+    input row_data_t                      i_lsu_result_data
+);
+
+  localparam int NUM_REGS = 256;
+  localparam int ID_W = 32;
+  localparam int NUM_PORTS = 4;
+  localparam int NUM_RESULTS = 4;
+
+  typedef logic [ID_W-1:0] id_t;
+
+  // Expected operands of one micro-op
+  // A lane is checked when its register was written since launch. Its value
+  // is taken at issue when the latest write has returned, and otherwise when
+  // that write's result arrives.
+  typedef struct packed {
+    logic [NUM_SRCS-1:0][NUM_LANES-1:0]             check;
+    logic [NUM_SRCS-1:0][NUM_LANES-1:0]             waiting;
+    id_t [NUM_SRCS-1:0][NUM_LANES-1:0]              writer;
+    logic [NUM_SRCS-1:0][NUM_LANES-1:0][DATA_W-1:0] value;
+  } expect_t;
+
+  // Writes per warp, register and lane in program order, and the returned
+  // value of the latest one
+  logic                                          written_r     [NUM_WARPS][NUM_REGS] [NUM_LANES];
+  id_t                                           latest_r      [NUM_WARPS][NUM_REGS] [NUM_LANES];
+  logic                                          returned_r    [NUM_WARPS][NUM_REGS] [NUM_LANES];
+  logic      [        DATA_W-1:0]                value_r       [NUM_WARPS][NUM_REGS] [NUM_LANES];
+
+  // Writes dispatched and not yet returned
+  logic                                          out_r         [NUM_WARPS][NUM_REGS];
+  id_t                                           out_id_r      [NUM_WARPS][NUM_REGS];
+  logic      [     NUM_LANES-1:0]                out_mask_r    [NUM_WARPS][NUM_REGS];
+
+  id_t                                           next_id_r;
+  id_t       [NUM_COLLECTORS-1:0]                coll_id_r;
+  expect_t   [NUM_COLLECTORS-1:0]                coll_expect_r;
+  expect_t   [     NUM_PORTS-1:0]                port_expect_r;
+  logic                                          sfu_wait_r;
+  logic                                          lsu_wait_r;
+
+  // Returned results
+  logic      [   NUM_RESULTS-1:0]                result_valid;
+  logic      [   NUM_RESULTS-1:0][   WARP_W-1:0] result_warp;
+  logic      [   NUM_RESULTS-1:0][    REG_W-1:0] result_dst;
+  logic      [   NUM_RESULTS-1:0][NUM_LANES-1:0] result_mask;
+  row_data_t [   NUM_RESULTS-1:0]                result_data;
+
+  always_comb begin
+    result_valid[0] = i_alu_result_valid;
+    result_warp[0]  = i_alu_result_warp;
+    result_dst[0]   = i_alu_result_dst;
+    result_mask[0]  = out_mask_r[i_alu_result_warp][i_alu_result_dst];
+    result_data[0]  = i_alu_result_data;
+    result_valid[1] = i_fma_result_valid;
+    result_warp[1]  = i_fma_result_warp;
+    result_dst[1]   = i_fma_result_dst;
+    result_mask[1]  = out_mask_r[i_fma_result_warp][i_fma_result_dst];
+    result_data[1]  = i_fma_result_data;
+    result_valid[2] = i_sfu_result_valid && o_sfu_result_ready && i_sfu_result.dst_en;
+    result_warp[2]  = i_sfu_result.warp;
+    result_dst[2]   = i_sfu_result.dst;
+    result_mask[2]  = i_sfu_result.mask;
+    result_data[2]  = i_sfu_result_data;
+    result_valid[3] = i_lsu_result_valid && o_lsu_result_ready && i_lsu_result.dst_en;
+    result_warp[3]  = i_lsu_result.warp;
+    result_dst[3]   = i_lsu_result.dst;
+    result_mask[3]  = i_lsu_result.mask;
+    result_data[3]  = i_lsu_result_data;
+  end
+
+  // Expected operands at issue
+  expect_t issue_expect;
+
+  always_comb begin
+    issue_expect = '0;
+    for (int k = 0; k < NUM_SRCS; k++) begin
+      for (int l = 0; l < NUM_LANES; l++) begin
+        if (issue.entry.src[k].read && written_r[issue.warp][issue.entry.src[k].reg_num][l]) begin
+          issue_expect.check[k][l]   = 1'b1;
+          issue_expect.writer[k][l]  = latest_r[issue.warp][issue.entry.src[k].reg_num][l];
+          issue_expect.waiting[k][l] = !returned_r[issue.warp][issue.entry.src[k].reg_num][l];
+          issue_expect.value[k][l]   = value_r[issue.warp][issue.entry.src[k].reg_num][l];
+        end
+      end
+    end
+  end
+
+  // Results resolve the operands that wait for them
+  function automatic expect_t resolve(input expect_t operand, input logic [NUM_RESULTS-1:0] valid,
+                                      input id_t [NUM_RESULTS-1:0] writer,
+                                      input logic [NUM_RESULTS-1:0][NUM_LANES-1:0] mask,
+                                      input row_data_t [NUM_RESULTS-1:0] data);
+    for (int u = 0; u < NUM_RESULTS; u++) begin
+      for (int k = 0; k < NUM_SRCS; k++) begin
+        for (int l = 0; l < NUM_LANES; l++) begin
+          if (valid[u] && mask[u][l] && operand.waiting[k][l] && (operand.writer[k][l] == writer[u])) begin
+            operand.waiting[k][l] = 1'b0;
+            operand.value[k][l]   = data[u][l];
+          end
+        end
+      end
+    end
+    return operand;
+  endfunction
+
+  id_t [NUM_RESULTS-1:0] result_writer;
+
+  always_comb begin
+    for (int u = 0; u < NUM_RESULTS; u++) begin
+      result_writer[u] = out_id_r[result_warp[u]][result_dst[u]];
+    end
+  end
+
+  // Dispatch pick
+  logic              pick_writes;
+  logic [ REG_W-1:0] pick_dst;
+  logic [WARP_W-1:0] pick_warp;
+  logic [       2:0] pick_unit;
+
+  assign pick_unit   = coll_uop[dispatch_coll].entry.unit;
+  assign pick_warp   = coll_uop[dispatch_coll].warp;
+  assign pick_dst    = coll_uop[dispatch_coll].entry.dst.reg_num;
+  assign pick_writes = dispatch_valid && coll_uop[dispatch_coll].entry.dst.read;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      next_id_r <= '0;
+      for (int c = 0; c < NUM_COLLECTORS; c++) begin
+        coll_expect_r[c].check <= '0;
+      end
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        port_expect_r[p].check <= '0;
+      end
+      for (int w = 0; w < NUM_WARPS; w++) begin
+        for (int r = 0; r < NUM_REGS; r++) begin
+          out_r[w][r] <= 1'b0;
+          for (int l = 0; l < NUM_LANES; l++) begin
+            written_r[w][r][l] <= 1'b0;
+          end
+        end
+      end
+    end else begin
+      // Launch
+      for (int w = 0; w < NUM_WARPS; w++) begin
+        if (launch_pulse[w]) begin
+          for (int r = 0; r < NUM_REGS; r++) begin
+            for (int l = 0; l < NUM_LANES; l++) begin
+              written_r[w][r][l] <= 1'b0;
+            end
+          end
+        end
+      end
+
+      // Returned results
+      for (int u = 0; u < NUM_RESULTS; u++) begin
+        if (result_valid[u]) begin
+          out_r[result_warp[u]][result_dst[u]] <= 1'b0;
+          for (int l = 0; l < NUM_LANES; l++) begin
+            if (result_mask[u][l]
+                && (latest_r[result_warp[u]][result_dst[u]][l] == result_writer[u])) begin
+              returned_r[result_warp[u]][result_dst[u]][l] <= 1'b1;
+              value_r[result_warp[u]][result_dst[u]][l]    <= result_data[u][l];
+            end
+          end
+        end
+      end
+      for (int c = 0; c < NUM_COLLECTORS; c++) begin
+        coll_expect_r[c] <=
+            resolve(coll_expect_r[c], result_valid, result_writer, result_mask, result_data);
+      end
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        port_expect_r[p] <=
+            resolve(port_expect_r[p], result_valid, result_writer, result_mask, result_data);
+      end
+
+      // Issue in program order
+      if (issue_valid) begin
+        next_id_r <= next_id_r + 1'b1;
+        coll_id_r[issue_coll] <= next_id_r;
+        coll_expect_r[issue_coll] <= resolve(
+            issue_expect, result_valid, result_writer, result_mask, result_data
+        );
+        if (issue.entry.dst.read) begin
+          for (int l = 0; l < NUM_LANES; l++) begin
+            if (issue.mask[l]) begin
+              written_r[issue.warp][issue.entry.dst.reg_num][l]  <= 1'b1;
+              latest_r[issue.warp][issue.entry.dst.reg_num][l]   <= next_id_r;
+              returned_r[issue.warp][issue.entry.dst.reg_num][l] <= 1'b0;
+            end
+          end
+        end
+      end
+
+      // Dispatch
+      if (dispatch_valid && (pick_unit < 3'(NUM_PORTS))) begin
+        port_expect_r[pick_unit] <= resolve(coll_expect_r[dispatch_coll], result_valid,
+                                            result_writer, result_mask, result_data);
+      end
+      if (pick_writes) begin
+        out_r[pick_warp][pick_dst]      <= 1'b1;
+        out_id_r[pick_warp][pick_dst]   <= coll_id_r[dispatch_coll];
+        out_mask_r[pick_warp][pick_dst] <= coll_uop[dispatch_coll].mask;
+      end
+    end
+  end
+
+  // Dispatch cycles
+  logic      [NUM_PORTS-1:0] port_new;
+  operands_t [NUM_PORTS-1:0] port_operands;
+  logic      [NUM_PORTS-1:0] port_order_ok;
+  logic      [NUM_PORTS-1:0] port_returned;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sfu_wait_r <= 1'b0;
+      lsu_wait_r <= 1'b0;
+    end else begin
+      sfu_wait_r <= o_sfu_valid && !i_sfu_ready;
+      lsu_wait_r <= o_lsu_valid && !i_lsu_ready;
+    end
+  end
+
+  assign port_new = {
+    o_lsu_valid && !lsu_wait_r, o_sfu_valid && !sfu_wait_r, o_fma_valid, o_alu_valid
+  };
+  assign port_operands = {o_lsu_operands, o_sfu_operands, o_fma_operands, o_alu_operands};
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_order_ok[p] = 1'b1;
+      port_returned[p] = 1'b1;
+      for (int k = 0; k < NUM_SRCS; k++) begin
+        for (int l = 0; l < NUM_LANES; l++) begin
+          if (port_expect_r[p].check[k][l]) begin
+            if (port_expect_r[p].waiting[k][l]) begin
+              port_returned[p] = 1'b0;
+            end else if (port_operands[p][k][l] != port_expect_r[p].value[k][l]) begin
+              port_order_ok[p] = 1'b0;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    s_read_returned :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) port_new[p] |-> port_returned[p])
+    else
+      $error(
+          "cws_read_order_sva: port %0d dispatched an operand whose latest write has not returned",
+          p
+      );
+
+    s_read_order :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) port_new[p] |-> port_order_ok[p])
+    else
+      $error("cws_read_order_sva: port %0d operand is not the latest earlier write of its warp", p);
+  end
+
+  // One write of a register in flight
+  s_write_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pick_writes && (pick_unit != UNIT_CTRL) |-> !out_r[pick_warp][pick_dst])
+  else $error("cws_read_order_sva: warp %0d R%0d written twice in flight", pick_warp, pick_dst);
+
+endmodule
+
 bind cws_writeback cws_writeback_sva u_writeback_sva (.*);
 
 bind cws_scheduler cws_scheduler_sva u_scheduler_sva (
@@ -404,5 +710,7 @@ bind cws_rf_bank cws_rf_bank_sva u_rf_bank_sva (.*);
 bind cws_collector cws_collector_sva u_collector_sva (.*);
 
 bind cws_bank_arbiter cws_bank_arbiter_sva u_bank_arbiter_sva (.*);
+
+bind cws_top cws_read_order_sva u_read_order_sva (.*);
 
 /* verilator lint_on DECLFILENAME */

@@ -2,6 +2,7 @@
 #
 # Every proof is one .sby file, or one task of it. A proof passes only when the
 # solver returns PASS. FAIL, UNKNOWN, ERROR and TIMEOUT all fail the target.
+# A cover task passes when every cover statement is reached.
 
 SBY ?= sby
 BUILD ?= build
@@ -17,7 +18,9 @@ FORMAL_PROOFS := \
   div_stack.warp3 \
   collector \
   writeback \
-  rf_bank
+  rf_bank \
+  read_order.bmc \
+  read_order.cover
 
 formal_file = $(firstword $(subst ., ,$(1)))
 formal_task = $(word 2,$(subst ., ,$(1)))
@@ -52,7 +55,11 @@ $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 	task=$(call formal_task,$*); \
 	mode=$$(sed -n "s/^\($$task: *\)\{0,1\}mode *//p" $$file | head -n 1); \
 	depth=$$(sed -n "s/^\($$task: *\)\{0,1\}depth *//p" $$file | head -n 1); \
-	if [ "$$mode" = prove ]; then kind="proved by induction"; else kind="bounded, depth $$depth"; fi; \
+	case "$$mode" in \
+	  prove) kind="proved by induction" ;; \
+	  cover) kind="covered within depth $$depth" ;; \
+	  *) kind="bounded, depth $$depth" ;; \
+	esac; \
 	start=$$(date +%s); \
 	$(SBY) -f -d $(FORMAL_BUILD)/$* $$file $$task >$(FORMAL_BUILD)/$*.log 2>&1; \
 	seconds=$$(( $$(date +%s) - start )); \
