@@ -9,9 +9,8 @@ was fixed where the table says so. A second review found rows 16 to 21. A
 third review worked cases through the barrier build's detailed rules before
 its RTL was written and found the last eleven rows.
 
-The last column names the test or run that covers each case. A test marked
-planned is not written yet, and a run marked not yet run has not been run.
-The barrier build is not built yet, so its rows have no test that can run.
+The last column names the test or run that covers each case. A row marked
+not tested has no test of its own.
 
 .. list-table::
    :header-rows: 1
@@ -58,8 +57,7 @@ The barrier build is not built yet, so its rows have no test that can run.
      - high
      - An EXIT that leaves live threads pops as SYNC does and resumes at the
        popped pc.
-     - ``partial_exit_divergent`` in the stack build (planned for the barrier
-       build)
+     - ``partial_exit_divergent`` in both builds
    * - 5
      - Barrier build. An EXIT that completes a convergence barrier or a CTA
        arrival is never noticed. One group parks at BSYNC B0, the other group
@@ -69,7 +67,6 @@ The barrier build is not built yet, so its rows have no test that can run.
        threads and the CTA arrival are checked again. No runnable thread
        outside a CTA barrier is a deadlock fault.
      - ``barrier_exit_completes_bsync`` and ``barrier_deadlock_fault``
-       (planned, barrier build)
    * - 6
      - Barrier build. The 64-slot yield elects the spinning group again.
        Thread 1 holds a lock, the others spin at one pc, and the rotation
@@ -77,8 +74,8 @@ The barrier build is not built yet, so its rows have no test that can run.
      - high
      - A yielding group is elected again only when no thread at another pc
        is ready.
-     - ``barrier_spin_lock`` (planned, barrier build) and a progress proof at
-       the proof size (not yet run)
+     - ``barrier_spin_lock`` and the ``div_barrier`` yield and election
+       proofs
    * - 7
      - R255 failed the allocation check and leaked a write credit.
        ``MOV R1, RZ`` faults under the default allocation, and a write to
@@ -176,16 +173,15 @@ The barrier build is not built yet, so its rows have no test that can run.
        reading of it starves a lock holder.
      - high
      - The next search starts after the previously elected thread, which is
-       stored per warp. Not built yet.
-     - ``barrier_election_lock_holder`` (planned, barrier build)
+       stored per warp.
+     - ``barrier_election_lock_holder``
    * - 19
      - Barrier build. BSSY could overwrite a convergence barrier that
        another group still uses.
      - medium
      - Software rule that paths live at the same time use different barrier
        numbers, and a precise fault ``FAULT_BARRIER_CLASH`` when they do not.
-       Not built yet.
-     - ``barrier_bssy_clash`` (planned, barrier build)
+     - ``barrier_bssy_clash``
    * - 20
      - A faulted warp left the rest of its CTA waiting at the barrier.
      - high
@@ -265,7 +261,7 @@ The barrier build is not built yet, so its rows have no test that can run.
        its first control micro-op.
      - low
      - Its first control micro-op sends EXIT, as in the stack build.
-     - not tested
+     - ``barrier_empty_launch_mask``
    * - 31
      - Barrier build. The proof property "active plus barrier-held equals
        live" leaves out the ready threads.

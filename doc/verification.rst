@@ -797,8 +797,9 @@ The block's properties and the proofs that cover them are:
        ``div_barrier.yield``, ``div_barrier.election`` and
        ``div_barrier.pc_row``.
 
-The run times below come from one ``make formal FORMAL_JOBS=3`` run, which
-took 363 s in all.
+The run times below come from ``make formal`` runs with at most three
+proofs at a time on a loaded machine. The first nine rows took 363 s in all
+in one such run.
 
 .. list-table::
    :header-rows: 1

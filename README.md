@@ -49,7 +49,7 @@ the execution units and memory sit outside the block.
 | Eight operand collectors with a bank arbiter, oldest-ready dispatch and operand reuse | Working |
 | Writeback with booked slots for ALU and FMA and a queue for SFU and LSU | Working |
 | Stack build: 8-deep reconvergence stack per warp, precise faults | Working |
-| Barrier build: 16 convergence barriers per warp, one thread group at a time | Not built yet |
+| Barrier build: 16 convergence barriers per warp, a pc per thread, one thread group at a time, rotation after 64 issue slots | Working |
 | APB4 registers for policy, launch, fault status and stall counters | Working |
 
 "Working" means that the feature is exercised by the unit and top-level
@@ -69,12 +69,12 @@ targets and reports every failure before it stops:
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the stack build at the full, layout and proof sizes. Every waiver is in the `Makefile` with its reason. |
-| `make elab` | Synthesis reads the whole design and refuses latches, combinational loops and undriven or multiply driven nets. |
-| `make test` | Builds and runs the unit testbenches and every top-level test listed in `dv/tests/tests.txt` under Verilator, runs a short subset again under the simulator, and prints `N passed, N failed`. |
+| `make lint` | Verilator `-Wall` and slang on both builds at the full, layout and proof sizes. Every waiver is in the `Makefile` with its reason. |
+| `make elab` | Synthesis reads both builds at the full size, with and without the ASAP7 macros, and at the layout size, and refuses latches, combinational loops and undriven or multiply driven nets. |
+| `make test` | Builds the unit testbenches and the top-level testbench of each build once, with coverage counting, runs every test of `dv/tests/tests.txt` (stack build) and `dv/tests/tests_barrier.txt` (barrier build), runs a short subset again under the simulator, and prints `N passed, N failed`. |
 | `make formal` | SymbiYosys proofs at the proof size, each by induction or to a stated depth. |
-| `make mutants` | Runs the 30 planted one-line RTL faults of `mutants/mutants.tsv` (deliberate test bugs, applied to copies only) against their tests. |
-| `make coverage` | Line and branch coverage of the RTL under Verilator over all tests, with the exclusions of `coverage/exclusions.txt`, and the test plan's cover points. |
+| `make mutants` | Runs the planted one-line RTL faults of `mutants/mutants.tsv` (deliberate test bugs, applied to copies only) against their tests. |
+| `make coverage` | Line and branch coverage of each build's RTL from the data that `make test` leaves, with the exclusions of `coverage/exclusions*.txt`, and the test plan's cover points. It runs `make test` first when there is no data. |
 
 Tests listed in `dv/tests/known_issues.txt` still run. Their failures are
 reported as known issues and do not fail `make test`. Any other failure, a
@@ -84,24 +84,27 @@ missing file, a build error, or finding no test fails it. Build output goes to
 `make synth` synthesizes and times the full size. `make pnr` lays out the
 whole block at the layout size, `make equivalence` proves the synthesized
 netlists equal to the RTL, and `make gatesim` runs the netlist in the
-simulator. These run outside CI. The tools, their versions and the step each one runs are
+simulator. Each of them takes `DIVERGENCE=barrier` for the barrier build
+(the stack build is the default). `make proof-strength` runs the read-order
+proof against its planted bugs. These run outside CI. The tools, their versions and the step each one runs are
 listed in [tools/README.rst](tools/README.rst).
 
 The layout runs at 8 warps and 16 lanes from the same configuration as the
-full size, selected by the define `CWS_SIZE_LAYOUT`. The formal proofs run at
+full size, selected by the define `CWS_SIZE_LAYOUT`, and lays out each build
+whole from one configuration and one SDC. The formal proofs run at
 4 warps, 4 lanes, 2 banks and 2 collectors (`CWS_SIZE_PROOF`).
 
 ## Directory layout
 
 | Path | Content |
 |---|---|
-| `rtl/` | RTL, one module per file, and the file lists (`cws_stack.f` for the stack build, `cws_macros.f` for the ASAP7 RAM macro models) |
+| `rtl/` | RTL, one module per file, and the file lists (`cws_stack.f` for the stack build, `cws_barrier.f` for the barrier build, `cws_macros.f` for the ASAP7 RAM macro models) |
 | `dv/tb/` | Top-level testbench |
 | `dv/model/` | Transaction-level SIMT reference model |
 | `dv/unit/` | Unit testbenches, one folder each with its `files.f` |
-| `dv/tests/` | Test list, and `known_issues.txt` for failing tests that do not fail CI (none at present). The tests build their programs in the testbench, so no input files are kept |
+| `dv/tests/` | Test lists of the two builds, and `known_issues.txt` for failing tests that do not fail CI (none at present). The tests build their programs in the testbench, so no input files are kept |
 | `formal/` | Formal proofs at the proof size and their checkers for simulation |
-| `mutants/` | Mutant table, draw script, runner and waivers |
+| `mutants/` | Mutant table, draw script, runner and waivers, and the read-order proof's planted bugs |
 | `coverage/` | Coverage target, its exclusions and its report script |
 | `doc/` | Interface specification, architecture, design review and verification plan |
 | `syn/` | Constraints and layout configuration |
@@ -110,43 +113,59 @@ full size, selected by the define `CWS_SIZE_LAYOUT`. The formal proofs run at
 
 ## Measured results
 
+Both builds were measured from the same tree. Where a row gives two figures,
+the first is the stack build and the second the barrier build.
+
 | Result | Target | Measured | Measured by |
 |---|---|---|---|
-| Sustained issue rate, independent two-source ALU work, 16 warps, 20,000 cycles | at least 0.92 per cycle | 1.000 | `make test` (`perf_alu`) |
-| Sustained issue rate, all-FMA work, 16 warps, 20,000 cycles | at least 0.80 per cycle | 0.995 | `make test` (`perf_fma`) |
-| Issue to dispatch with no conflict | 3 cycles | 3 cycles for every one of 1,816 dispatches | `make test` (`perf_latency`) |
-| Per-warp issue counts and active masks on divergent kernels against the model | exact match | exact in every test | `make test` |
-| Issue rate, mixed ALU and FMA work | none | 0.898 | `make test` (`perf_mixed_alu_fma`) |
-| Line and branch coverage of the RTL | 90% each | 99.6% of lines, 99.4% of branches | `make coverage` |
-| Formal proofs at the proof size | all pass | 8 of 8 (6 by induction, 2 bounded at depth 11) | `make formal` |
-| Mutants, of 30 | each caught or proved equivalent, at most two waived | 29 caught, 1 waived as equivalent | `make mutants` |
-| Full-size synthesis, worst setup slack at 400 MHz, slow corner | 0 or more | +127 ps, 422,350 cells | `make synth` |
-| Layout at 8 warps and 16 lanes, whole block: routed nets, router DRC | all routed, 0 violations | 398,817 of 398,817 routed, 0 violations | `make pnr` |
-| Layout setup slack, slow (WC) and fast (BC) corners | 0 or more | +194.6 ps and +842.5 ps | `make pnr` |
-| Layout hold slack, slow (WC) and fast (BC) corners | 0 or more | -49.5 ps and -63.1 ps (missed) | `make pnr` |
-| Synthesized netlists equal to the RTL, layout and full size | proved | both proved equivalent | `make equivalence` |
-| Synthesized netlist runs a top-level test, and leaves reset from unknown state with every control output known | pass | both pass at the layout size | `make gatesim` |
+| Sustained issue rate, independent two-source ALU work, 16 warps, 20,000 cycles | at least 0.92 per cycle | 1.000 and 1.000 | `make test` (`perf_alu`) |
+| Sustained issue rate, all-FMA work, 16 warps, 20,000 cycles | at least 0.80 per cycle | 0.995 and 0.993 | `make test` (`perf_fma`) |
+| Issue to dispatch with no conflict | 3 cycles | 3 cycles for every one of 1,816 dispatches, in both builds | `make test` (`perf_latency`) |
+| Per-warp issue counts and active masks on divergent kernels against the model | exact match | exact in every test of both builds | `make test` |
+| Issue rate, mixed ALU and FMA work | none | 0.898 and 0.938 | `make test` (`perf_mixed_alu_fma`) |
+| Line and branch coverage of the RTL, per build | 90% each | stack 99.6% of lines and 99.4% of branches, barrier 100.0% and 99.8% | `make coverage` |
+| Formal proofs at the proof size | all pass | 15 of 15 (11 by induction, 3 bounded, 1 cover) | `make formal` |
+| Mutants, of 36 | each caught or proved equivalent, at most two waived | 34 caught, 2 waived as equivalent | `make mutants` |
+| Full-size synthesis, worst setup slack at 400 MHz, slow corner | 0 or more | BARRIER_SYNTH | `make synth` |
+| Layout at 8 warps and 16 lanes, whole block: routed nets, router DRC | all routed, 0 violations | stack 302,980 of 302,980 routed, barrier BARRIER_ROUTE, 0 violations in both | `make pnr` |
+| Layout setup slack, slow (WC) and fast (BC) corners | 0 or more | stack +483.2 ps and +988.4 ps, barrier +441.9 ps and +965.6 ps | `make pnr` |
+| Layout hold slack, slow (WC) and fast (BC) corners | 0 or more | stack +45.6 ps and +9.5 ps, barrier +42.0 ps and +7.7 ps | `make pnr` |
+| Synthesized netlists equal to the RTL, layout and full size | proved | BARRIER_EQ | `make equivalence` |
+| Synthesized netlist runs a top-level test, and leaves reset from unknown state with every control output known | pass | BARRIER_GATE | `make gatesim` |
+
+The layout constraints take a separate 20 ps hold uncertainty and model the
+neighbouring blocks' clock latency as 150 ps on every port, below the
+smallest insertion delay of either layout (189 ps for the stack build and
+226 ps for the barrier build, fast corner). The layout-size netlist of the
+stack build has 228,710 cells and 43,541 flops.
 
 ## Known issues
 
-- The barrier build is not available yet. Elaborating it stops with a
-  message, and `make lint` and `make elab` say that it was not checked.
-- The layout misses hold at both corners (`make pnr`: -49.5 ps at WC and
-  -63.1 ps at BC). The 100 ps clock uncertainty of the synthesis constraints
-  also applies to hold after the clock tree is built, and the input minimum
-  delays carry no model of the neighbouring blocks' clock latency. Hold repair
-  stopped at the router's buffer limit. Setup, routing and DRC are clean.
-- Synthesis at the layout size gives about 227,000 cells, twice the
+- The read-order proof (`read_order.bmc`) is bounded at depth 15 and covers
+  the operand path below the warp table, with two warps and registers R0 to
+  R6. The depth is short of the 22 cycles that a full write buffer with its
+  drain and an overtaken variable-latency result need, and the proof did not
+  close by induction. `make proof-strength` fails, because the proof misses
+  one of its two planted bugs (the scoreboard's pending-read check dropped).
+- Synthesis at the layout size gives about 229,000 cells, twice the
   architecture's estimate. The router still takes the whole block at that
   size, so the layout is not split.
 - The synthesis timing uses estimated wires and an ideal clock. Hold is
-  timed only in the layout.
+  timed only in the layout. The layout and the netlist checks build their
+  netlists even when the synthesis estimate shows negative setup slack,
+  because the routed layout is timed again at sign-off.
 - Mixed ALU and FMA code can lose writeback slots when a 6-cycle booking
   blocks a later 4-cycle one. Neither throughput target mixes the two.
-- One warp alone issues about 0.44 micro-ops per cycle, because its
+- One warp alone issues at most two micro-ops in three cycles, because its
   two-entry buffer does not take a fill while both entries are full.
-- FAULT_COUNT saturation and the wrap of the 32-bit counters are not tested.
-- The stall cause 5 (pipeline) is bounded but not pinned by a test.
 - The event-channel test cannot force 14 barrier releases, a fault and a
   branch resolution into one cycle from the ports. It gets them pending
   together, and the warp table's assertions check that no event is lost.
+- Barrier build: a lock holder that parks at a BSYNC before it releases the
+  lock, while the other members spin on it, livelocks the warp with no fault,
+  and two groups inside one region after a lock hand-off fault with
+  `FAULT_BARRIER_CLASH`. Both are software rules of the specification.
+- Barrier build: no test checks that a store is visible to another warp
+  when an EXIT, rather than a BAR, completes its warp's CTA arrival.
+- A warp held at its SFU or LSU outstanding limit can still issue into free
+  collectors and fill them.
