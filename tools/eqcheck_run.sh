@@ -12,6 +12,7 @@ work=$1
   "${EQ_MACRO_LIBS:?}" "${EQ_CLOCKS:?}" "${EQ_BUDGET_S:?}"
 EQ_DEFINES=${EQ_DEFINES:-}
 EQ_PARAMETERS=${EQ_PARAMETERS:-}
+EQ_THREADS=${EQ_THREADS:-}
 
 netlist=synth/$EQ_TOP.v
 stages=synth/stages
@@ -69,6 +70,7 @@ quote_list() {
   echo "clock: $(quote_list $EQ_CLOCKS)"
   echo "hints: ['$stages']"
   echo "budget_wall_s: $EQ_BUDGET_S"
+  [[ -n $EQ_THREADS ]] && echo "threads: $EQ_THREADS"
   echo "report_json: 'report.json'"
   echo "log_file: 'eqcheck.log'"
 } >"$work/job.yaml"

@@ -8,6 +8,8 @@ GATE_CLOCKS := i_clk
 # Sizes that are proved; each is synthesized again with its stages
 EQCHECK_SIZES ?= layout full
 EQCHECK_BUDGET_S ?= 3600
+# Threads of the checker; empty leaves the checker's own default
+EQCHECK_THREADS ?=
 EQCHECK_SCRIPT := tools/eqcheck_run.sh
 
 # Size that is simulated, its test and seed
@@ -57,7 +59,7 @@ equivalence: $(if $(BUILD_ERROR),,$(foreach size,$(EQCHECK_SIZES),$(call gate_wo
 	  EQ_FILE_LIST='$(SYNTH_FILE_LIST)' EQ_PARAMETERS='$(SYNTH_PARAMETERS)' \
 	  EQ_DEFINES="$$defines" EQ_LIBS='$(SYNTH_LIBS)' \
 	  EQ_MACRO_LIBS='$(addprefix $(ASAP7_LIB_DIR)/,$(SYNTH_MACRO_LIBS))' \
-	  EQ_CLOCKS='$(GATE_CLOCKS)' EQ_BUDGET_S='$(EQCHECK_BUDGET_S)' \
+	  EQ_CLOCKS='$(GATE_CLOCKS)' EQ_BUDGET_S='$(EQCHECK_BUDGET_S)' EQ_THREADS='$(EQCHECK_THREADS)' \
 	    bash $(EQCHECK_SCRIPT) $(GATE_DIR)/$$size$(BUILD_TAG) || status=1; \
 	done; \
 	if [ $$status -ne 0 ]; then echo "eqcheck: FAILED"; exit 1; fi; \
@@ -70,8 +72,12 @@ GATESIM_DIR = $(GATE_DIR)/gatesim$(BUILD_TAG)
 GATESIM_NETLIST = $(call gate_work,$(GATESIM_SIZE))/synth/$(GATE_TOP).v
 GATESIM_DIVERGENCE_stack := DIV_STACK
 GATESIM_DIVERGENCE_barrier := DIV_BARRIER
+# The testbench picks its build by a define of its own, as make test gives it
+GATESIM_TB_DEFINES_stack :=
+GATESIM_TB_DEFINES_barrier := +define+CWS_DIV_BARRIER
 GATESIM_DEFINES = $(addprefix +define+,$(SYNTH_DEFINES_$(GATESIM_SIZE))) \
-  +define+CWS_NETLIST_DIVERGENCE=$(GATESIM_DIVERGENCE_$(DIVERGENCE))
+  +define+CWS_NETLIST_DIVERGENCE=$(GATESIM_DIVERGENCE_$(DIVERGENCE)) \
+  $(GATESIM_TB_DEFINES_$(DIVERGENCE))
 
 gatesim: $(if $(BUILD_ERROR),,$(GATESIM_NETLIST))
 	$(call check_build,gatesim)

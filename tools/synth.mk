@@ -46,6 +46,7 @@ SYNTH_CELL_LIBS := \
 # RAM macros that either build may place, one a line
 SYNTH_MACROS := fakeram7_128x64
 SYNTH_MACROS += fakeram7_256x32
+SYNTH_MACROS += fakeram7_64x256
 SYNTH_MACRO_LIBS = $(addsuffix .lib,$(SYNTH_MACROS))
 SYNTH_LIBS = $(addprefix $(ASAP7_LIB_DIR)/,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS))
 SYNTH_DONT_USE ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
