@@ -5,8 +5,12 @@ GATE_DIR = $(or $(BUILD),build)/gate
 GATE_TOP := cws_top
 GATE_CLOCKS := i_clk
 
-# Sizes that are proved; each is synthesized again with its stages
-EQCHECK_SIZES ?= layout full
+# Netlists that are proved. The layout and full sizes are synthesized again
+# with their stages. routed is the netlist of the last make pnr of the build,
+# checked with the hints of the layout-size run, since the checker verifies
+# its own certificate whatever the hints.
+EQCHECK_SIZES ?= layout full routed
+EQCHECK_ROUTED = $(PNR_DIR)/results/asap7/$(GATE_TOP)/base/6_final.v
 EQCHECK_BUDGET_S ?= 3600
 # Threads of the checker; empty leaves the checker's own default
 EQCHECK_THREADS ?=
@@ -44,7 +48,7 @@ $(call gate_work,%)/synth/$(GATE_TOP).v: $(GATE_SOURCES)
 
 .PHONY: equivalence gatesim
 
-equivalence: $(if $(BUILD_ERROR),,$(foreach size,$(EQCHECK_SIZES),$(call gate_work,$(size))/synth/$(GATE_TOP).v))
+equivalence: $(if $(BUILD_ERROR),,$(foreach size,$(filter-out routed,$(EQCHECK_SIZES)),$(call gate_work,$(size))/synth/$(GATE_TOP).v))
 	$(call check_build,eqcheck)
 	$(call need,$(SYNTHESIS) $(EQUIVALENCE))
 	@status=0; \
@@ -53,6 +57,13 @@ equivalence: $(if $(BUILD_ERROR),,$(foreach size,$(EQCHECK_SIZES),$(call gate_wo
 	  case $$size in \
 	    full) defines='$(SYNTH_DEFINES_full)' ;; \
 	    layout) defines='$(SYNTH_DEFINES_layout)' ;; \
+	    routed) defines='$(SYNTH_DEFINES_layout)'; \
+	      if [ ! -f $(EQCHECK_ROUTED) ]; then \
+	        echo "eqcheck: no routed netlist $(EQCHECK_ROUTED), run make pnr first" >&2; status=1; continue; \
+	      fi; \
+	      rm -rf $(GATE_DIR)/routed$(BUILD_TAG) && mkdir -p $(GATE_DIR)/routed$(BUILD_TAG)/synth && \
+	      cp $(EQCHECK_ROUTED) $(GATE_DIR)/routed$(BUILD_TAG)/synth/$(GATE_TOP).v && \
+	      cp -r $(call gate_work,layout)/synth/stages $(GATE_DIR)/routed$(BUILD_TAG)/synth/ ;; \
 	    *) echo "eqcheck: unknown size $$size" >&2; status=1; continue ;; \
 	  esac; \
 	  SYNTHESIS='$(SYNTHESIS)' EQUIVALENCE='$(EQUIVALENCE)' EQ_TOP='$(GATE_TOP)' \
