@@ -123,21 +123,22 @@ the first is the stack build and the second the barrier build.
 | Issue to dispatch with no conflict | 3 cycles | 3 cycles for every one of 1,816 dispatches, in both builds | `make test` (`perf_latency`) |
 | Per-warp issue counts and active masks on divergent kernels against the model | exact match | exact in every test of both builds | `make test` |
 | Issue rate, mixed ALU and FMA work | none | 0.898 and 0.938 | `make test` (`perf_mixed_alu_fma`) |
-| Line and branch coverage of the RTL, per build | 90% each | stack 99.6% of lines and 99.4% of branches, barrier 100.0% and 99.8% | `make coverage` |
+| Line and branch coverage of the RTL, per build | 90% each | stack 99.6% of lines and 99.7% of branches, barrier 100.0% of both | `make coverage` |
 | Formal proofs at the proof size | all pass | 15 of 15 (11 by induction, 3 bounded, 1 cover) | `make formal` |
 | Mutants, of 36 | each caught or proved equivalent, at most two waived | 34 caught, 2 waived as equivalent | `make mutants` |
-| Full-size synthesis, worst setup slack at 400 MHz, slow corner | 0 or more | BARRIER_SYNTH | `make synth` |
-| Layout at 8 warps and 16 lanes, whole block: routed nets, router DRC | all routed, 0 violations | stack 302,980 of 302,980 routed, barrier BARRIER_ROUTE, 0 violations in both | `make pnr` |
-| Layout setup slack, slow (WC) and fast (BC) corners | 0 or more | stack +483.2 ps and +988.4 ps, barrier +441.9 ps and +965.6 ps | `make pnr` |
-| Layout hold slack, slow (WC) and fast (BC) corners | 0 or more | stack +45.6 ps and +9.5 ps, barrier +42.0 ps and +7.7 ps | `make pnr` |
-| Synthesized netlists equal to the RTL, layout and full size | proved | BARRIER_EQ | `make equivalence` |
-| Synthesized netlist runs a top-level test, and leaves reset from unknown state with every control output known | pass | BARRIER_GATE | `make gatesim` |
+| Full-size synthesis, worst setup slack at 400 MHz, slow corner | 0 or more | stack +4.8 ps with 423,743 cells, barrier +41.6 ps with 445,365 cells | `make synth` |
+| Layout at 8 warps and 16 lanes, whole block: routed nets, router DRC | all routed, 0 violations | stack 298,075 of 298,075 routed, barrier 320,102 of 320,102 routed, 0 violations in both | `make pnr` |
+| Layout setup slack, slow (WC) and fast (BC) corners | 0 or more | stack +461.5 ps and +983.7 ps, barrier +441.9 ps and +965.6 ps | `make pnr` |
+| Layout hold slack, slow (WC) and fast (BC) corners | 0 or more | stack +31.8 ps and +8.4 ps, barrier +42.0 ps and +7.7 ps | `make pnr` |
+| Synthesized netlists at the layout and full size, and the routed layout netlist, equal to the RTL | proved | all six proved (both builds, layout and full size and routed layout) | `make equivalence` |
+| Synthesized netlist runs a top-level test, and leaves reset from unknown state with every control output known | pass | both builds pass at the layout size | `make gatesim` |
 
 The layout constraints take a separate 20 ps hold uncertainty and model the
 neighbouring blocks' clock latency as 150 ps on every port, below the
-smallest insertion delay of either layout (189 ps for the stack build and
-226 ps for the barrier build, fast corner). The layout-size netlist of the
-stack build has 228,710 cells and 43,541 flops.
+smallest insertion delay of either layout (212 ps for the stack build and
+226 ps for the barrier build, fast corner). The layout-size netlists have
+229,184 cells (stack build) and 246,941 cells (barrier build), macros
+included.
 
 ## Known issues
 
@@ -147,13 +148,17 @@ stack build has 228,710 cells and 43,541 flops.
   drain and an overtaken variable-latency result need, and the proof did not
   close by induction. `make proof-strength` fails, because the proof misses
   one of its two planted bugs (the scoreboard's pending-read check dropped).
-- Synthesis at the layout size gives about 229,000 cells, twice the
-  architecture's estimate. The router still takes the whole block at that
+- Synthesis at the layout size gives about 229,000 cells for the stack build
+  and 247,000 for the barrier build, twice the architecture's estimate. The router still takes the whole block at that
   size, so the layout is not split.
 - The synthesis timing uses estimated wires and an ideal clock. Hold is
   timed only in the layout. The layout and the netlist checks build their
   netlists even when the synthesis estimate shows negative setup slack,
   because the routed layout is timed again at sign-off.
+- Full-size synthesis of the stack build meets 2.5 ns by 4.8 ps only. Its
+  worst path runs from the writeback slot state through the scoreboard's
+  hazard check and the issue pick into the stall-charge register of the
+  counters, some 38 cells deep.
 - Mixed ALU and FMA code can lose writeback slots when a 6-cycle booking
   blocks a later 4-cycle one. Neither throughput target mixes the two.
 - One warp alone issues at most two micro-ops in three cycles, because its
