@@ -83,7 +83,7 @@ missing file, a build error, or finding no test fails it. Build output goes to
 
 `make synth` synthesizes and times the full size. `make pnr` lays out the
 whole block at the layout size, `make equivalence` proves the synthesized
-netlists equal to the RTL, and `make gatesim` runs the netlist in the
+netlists and the routed netlist of the last layout equal to the RTL, and `make gatesim` runs the netlist in the
 simulator. Each of them takes `DIVERGENCE=barrier` for the barrier build
 (the stack build is the default). `make proof-strength` runs the read-order
 proof against its planted bugs. These run outside CI. The tools, their versions and the step each one runs are
@@ -149,8 +149,9 @@ included.
   close by induction. `make proof-strength` fails, because the proof misses
   one of its two planted bugs (the scoreboard's pending-read check dropped).
 - Synthesis at the layout size gives about 229,000 cells for the stack build
-  and 247,000 for the barrier build, twice the architecture's estimate. The router still takes the whole block at that
-  size, so the layout is not split.
+  and 247,000 for the barrier build, twice the architecture's estimate. The
+  router still takes the whole block at that size, so the layout is not
+  split.
 - The synthesis timing uses estimated wires and an ideal clock. Hold is
   timed only in the layout. The layout and the netlist checks build their
   netlists even when the synthesis estimate shows negative setup slack,
