@@ -511,6 +511,15 @@ Where a test needs another program in the barrier build, the table says so.
        EXIT at their first control micro-op (BSSY, BAR, BRA). The one at BAR
        is in a CTA of two, whose other warp waits at BAR until it has exited.
      -
+   * - ``barrier_exit_completes_arrival_store``
+     - A warp of a CTA of two splits: its odd lanes wait at BAR, then its
+       even lanes store to shared words and exit, which completes the warp's
+       arrival. The store is held 300 cycles in the LSU. The other warp
+       waits at BAR and then loads the shared words, so it reads the stored
+       values only if the EXIT waited for the store's completion. The
+       release must come after that completion, and the first warp must
+       resume at the pc after its BAR.
+     -
 
 Cover points
 ------------

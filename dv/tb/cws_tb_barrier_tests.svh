@@ -391,13 +391,169 @@ task automatic test_barrier_empty_mask();
   final_checks();
 endtask
 
+// EXIT completes the warp's CTA arrival after a held store
+// Warp 0 splits on lane bit 0. The odd lanes run first, because the election
+// after thread 0 picks thread 1, and wait at BAR. Then the even lanes store
+// to the shared words and exit, which completes the arrival while the store
+// is still held in the LSU. Warp 1 of the same CTA waits at BAR, then loads
+// the shared words and stores what it read. Warp 1 reads the stored values
+// only if the EXIT waited for the store's completion.
+localparam logic [31:0] SHARED_WORDS = DATA_REGION + 32'h800;
+localparam int EXIT_STORE_HOLD = 300;
+
+// Port-level cycles of the exchange
+longint exit_store_taken;
+longint exit_store_done;
+longint exit_issue;
+longint reader_bar_issue;
+longint reader_release;
+longint reader_load_taken;
+event_t writer_release;
+longint writer_release_cycle;
+
+task automatic watch_exit_arrival(int writer, int reader, int unsigned exit_pc,
+                                  int unsigned reader_bar_pc);
+  exit_store_taken = -1;
+  exit_store_done = -1;
+  exit_issue = -1;
+  reader_bar_issue = -1;
+  reader_release = -1;
+  reader_load_taken = -1;
+  writer_release = '0;
+  writer_release_cycle = -1;
+  fork
+    forever begin
+      @(posedge clk);
+      if (lsu_valid === 1'b1 && lsu_ready && int'(lsu_disp.warp) == writer && exit_store_taken < 0)
+        exit_store_taken = cycle;
+      if (lsu_result_valid && lsu_result_ready === 1'b1 && int'(lsu_result.warp) == writer
+          && exit_store_done < 0)
+        exit_store_done = cycle;
+      if (trace_valid === 1'b1 && int'(trace.warp) == writer && trace.pc == exit_pc)
+        exit_issue = cycle;
+      if (trace_valid === 1'b1 && int'(trace.warp) == reader && trace.pc == reader_bar_pc)
+        reader_bar_issue = cycle;
+      if (lsu_valid === 1'b1 && lsu_ready && int'(lsu_disp.warp) == reader
+          && int'(lsu_disp.opcode) == LSU_LD && reader_load_taken < 0)
+        reader_load_taken = cycle;
+
+      if (event_valid === 1'b1 && event_out.kind == EVT_RESUME) begin
+        if (int'(event_out.warp) == reader && reader_release < 0) reader_release = cycle;
+        if (int'(event_out.warp) == writer && exit_issue >= 0 && writer_release_cycle < 0) begin
+          writer_release = event_out;
+          writer_release_cycle = cycle;
+        end
+      end
+    end
+  join_none
+endtask
+
+function automatic cws_program exit_writer_program(int w, output int unsigned bar_pc,
+                                                   output int unsigned exit_pc);
+  cws_builder b = new();
+  cws_region  split;
+  prologue(b, w, 8);
+  void'(b.alu(ALU_ADDI, 3, 0, -1, -1, SHARED_WORDS));
+  lane_bit(b, 8, 0, 9);
+  split = b.if_begin(8, 0);
+
+  // Even lanes
+  void'(b.alu(ALU_ADDI, 10, 0, -1, -1, 32'h7A00));
+  void'(b.store(3, 10));
+  exit_pc = b.exit_op();
+
+  // Odd lanes
+  b.if_else(split);
+  bar_pc = b.bar();
+  b.if_end(split);
+  b.dump_and_exit(1, 0, 10);
+  return b.prog;
+endfunction
+
+// Lane l reads the word that even lane l & ~1 stored
+function automatic cws_program exit_reader_program(int w, output int unsigned bar_pc);
+  cws_builder b = new();
+  prologue(b, w, 8);
+  void'(b.movi(9, 32'hFFFF_FFFE));
+  void'(b.alu(ALU_AND, 3, 0, 9));
+  void'(b.alu(ALU_ADDI, 3, 3, -1, -1, SHARED_WORDS));
+  bar_pc = b.bar();
+  void'(b.load(10, 3));
+  b.dump_and_exit(1, 0, 11);
+  return b.prog;
+endfunction
+
+task automatic test_barrier_exit_arrival_store();
+  int unsigned writer_bar_pc, exit_pc, reader_bar_pc;
+  cws_program writer_prog, reader_prog;
+  int groups[$];
+  require_barrier_build();
+  lsu_port.hold_warp = 0;
+  lsu_port.hold_cycles = EXIT_STORE_HOLD;
+  lsu_port.lat_min = 1;
+  lsu_port.lat_max = 10;
+  start_clean();
+
+  writer_prog = exit_writer_program(0, writer_bar_pc, exit_pc);
+  reader_prog = exit_reader_program(1, reader_bar_pc);
+  watch_exit_arrival(0, 1, exit_pc, reader_bar_pc);
+  launch(1, reader_prog, '1, 0, 2);
+  launch(0, writer_prog, '1, 0, 2);
+  final_checks();
+
+  $display("INFO warp 1 at BAR %0d, store taken %0d, EXIT issued %0d, store completion %0d",
+           reader_bar_issue, exit_store_taken, exit_issue, exit_store_done);
+  $display("INFO warp 1 released %0d, warp 1 load taken %0d, warp 0 released %0d at pc %0d",
+           reader_release, reader_load_taken, writer_release_cycle, writer_release.pc);
+
+  // Shape of the test
+  if (exit_store_done < 0 || exit_issue < 0 || reader_release < 0 || reader_load_taken < 0) begin
+    fail("exit arrival: the store, the EXIT, the release or the load was not seen");
+    return;
+  end
+  if (exit_store_done - exit_store_taken < longint'(EXIT_STORE_HOLD))
+    fail($sformatf(
+         "exit arrival: the store returned %0d cycles after it was taken, test needs %0d",
+         exit_store_done - exit_store_taken,
+         EXIT_STORE_HOLD
+         ));
+  if (reader_bar_issue < 0 || reader_bar_issue > exit_store_done)
+    fail("exit arrival: warp 1 reached BAR only after the store returned");
+  groups = model.warps[0].arrival_groups;
+  if (groups.size() != 1 || groups[0] != 1)
+    fail($sformatf("exit arrival: warp 0 arrived with groups %p, test meant one", groups));
+
+  // Release after the store's completion
+  if (reader_release <= exit_store_done)
+    fail($sformatf(
+         "exit arrival: CTA released in cycle %0d, the store completion returned in %0d",
+         reader_release,
+         exit_store_done
+         ));
+  if (reader_load_taken <= exit_store_done)
+    fail($sformatf(
+         "exit arrival: warp 1 load taken in cycle %0d, before the store completion in %0d",
+         reader_load_taken,
+         exit_store_done
+         ));
+
+  // Warp 0 resumes with its BAR group
+  if (writer_release.kind != EVT_RESUME || writer_release.pc != writer_bar_pc + 1)
+    fail($sformatf(
+         "exit arrival: warp 0 resumed at pc %0d after the EXIT, expected %0d",
+         writer_release.pc,
+         writer_bar_pc + 1
+         ));
+endtask
+
 string barrier_test_names[] = '{
     "barrier_election_lock_holder",
     "barrier_bssy_clash",
     "barrier_exit_completes_bsync",
     "barrier_deadlock_fault",
     "barrier_spin_lock",
-    "barrier_empty_launch_mask"
+    "barrier_empty_launch_mask",
+    "barrier_exit_completes_arrival_store"
 };
 
 initial begin
@@ -444,6 +600,14 @@ initial begin
   wait (tests_started);
   if (test_name == "barrier_empty_launch_mask") begin
     test_barrier_empty_mask();
+    end_test();
+  end
+end
+
+initial begin
+  wait (tests_started);
+  if (test_name == "barrier_exit_completes_arrival_store") begin
+    test_barrier_exit_arrival_store();
     end_test();
   end
 end
