@@ -276,4 +276,4 @@ not tested has no test of its own.
      - low
      - In the barrier build an EXIT is dispatched only after the warp's LSU
        micro-ops have returned, as a BAR is.
-     - not tested
+     - ``barrier_exit_completes_arrival_store``

@@ -171,7 +171,5 @@ included.
   lock, while the other members spin on it, livelocks the warp with no fault,
   and two groups inside one region after a lock hand-off fault with
   `FAULT_BARRIER_CLASH`. Both are software rules of the specification.
-- Barrier build: no test checks that a store is visible to another warp
-  when an EXIT, rather than a BAR, completes its warp's CTA arrival.
 - A warp held at its SFU or LSU outstanding limit can still issue into free
   collectors and fill them.
