@@ -683,11 +683,11 @@ tests as above, apart from the stack tests, except that
   with threads that reached BAR in more than one group
   (``cta_barrier_diverged``).
 
-No situation at the ports makes cause 5 (pipeline) certain, because the
-specification does not give the cycle in which a filled micro-op becomes
-eligible. Cause 5 is checked only as bounded: it is 0 in every steady phase
-of ``stall_causes`` and at most ISSUE_COUNT in its busy phase, and the sum
-rule holds around it.
+The specification gives the cycles that count as cause 5 (pipeline).
+``stall_causes`` checks it only as bounded (0 in every steady phase and at
+most ISSUE_COUNT in its busy phase, with the sum rule around it), and
+``stall_pipeline_exact`` checks exact counts for single fills, a run of
+back-to-back fills and a head freed by an ALU result.
 
 Results
 -------
@@ -725,9 +725,9 @@ Besides the listed seeds, ``random`` passed on seeds 1, 2, 4 to 7 and 10 to
 The Verilator build of the testbench with the design takes about 3 minutes
 with 8 compile jobs and about 12 minutes with one, most of it in the design's
 sequential logic. The whole list then runs in about 20 seconds on 6 cores.
-A single warp alone issues about 0.44 micro-ops per cycle, because its
-buffer does not take a fill in a cycle in which both entries are full. The
-specification allows this, and with two or more warps the rate is not
+A single warp alone issues at most two micro-ops in three cycles, because
+its buffer does not take a fill in a cycle in which both entries are full.
+The specification states this, and with two or more warps the rate is not
 limited by it.
 
 The five tests ``stall_causes``, ``policy_switch_timing``,
@@ -736,17 +736,15 @@ The five tests ``stall_causes``, ``policy_switch_timing``,
 at seed 1. In the busy phase of ``stall_causes`` cause 5 counted 232 cycles
 against 680 issues, and cause 4 none.
 
-``make coverage`` measured 99.6% of the RTL's lines and 99.4% of its
-branches over the whole list and the unit testbenches, and every cover point
-above was hit. The misses are the saturation of FAULT_COUNT and a stack pop
-that runs past the bottom, which the stack proof shows to be unreachable for
-EXIT.
+``make coverage`` measures each build over its own list and the unit
+testbenches that belong to it. The last run gave 99.6% of lines and 99.7% of
+branches in the stack build and 100.0% of both in the barrier build, and
+every cover point of each build was hit. The stack build's misses are a
+stack pop that runs past the bottom, which the stack proof shows to be
+unreachable for EXIT, and one branch of the register block.
 
 The barrier build's list was run under Verilator only, at the seeds in
-``dv/tests/tests_barrier.txt``. Every test passed except
-``two_faults_one_cycle``, whose sweep does not reach the cycle in which both
-faults are raised together in this build and which is listed as a known
-issue. The figures were an ALU issue rate of 1.000, an FMA issue rate of
+``dv/tests/tests_barrier.txt``, and every test passed. The figures were an ALU issue rate of 1.000, an FMA issue rate of
 0.993, 3 cycles for every one of 1,816 dispatches, a longest round-robin gap
 of 16 issue cycles, 26 cycles from a load result to its first use under the
 ALU stream (3 in the stack build) and a mixed rate of 0.938.
