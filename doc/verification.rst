@@ -739,9 +739,9 @@ against 680 issues, and cause 4 none.
 ``make coverage`` measures each build over its own list and the unit
 testbenches that belong to it. The last run gave 99.6% of lines and 99.7% of
 branches in the stack build and 100.0% of both in the barrier build, and
-every cover point of each build was hit. The stack build's misses are a
+every cover point of each build was hit. The stack build's only miss is a
 stack pop that runs past the bottom, which the stack proof shows to be
-unreachable for EXIT, and one branch of the register block.
+unreachable for EXIT.
 
 The barrier build's list was run under Verilator only, at the seeds in
 ``dv/tests/tests_barrier.txt``, and every test passed. The figures were an ALU issue rate of 1.000, an FMA issue rate of
