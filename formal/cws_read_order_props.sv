@@ -36,7 +36,9 @@ module cws_read_order_props
     input vres_t                                            i_lsu_result,
     input row_data_t                                        i_lsu_result_data,
     input logic      [$clog2(VAR_SLOTS)-1:0]                i_lsu_result_slot,
-    input logic                                             i_ctrl_ready
+    input logic                                             i_ctrl_ready,
+    input logic      [           WARP_W-1:0]                i_track_warp,
+    input logic      [        REG_SEL_W-1:0]                i_track_code
 );
 
   localparam int SLOT_W = $clog2(VAR_SLOTS);
@@ -397,16 +399,26 @@ module cws_read_order_props
   // bit 0 of every lane as 1 for the marked write and 0 for every other
   // write of the tracked register, so a read that returns any other write
   // than the expected one shows the wrong bit for some choice of the mark.
+  logic [   WARP_W-1:0] track_warp;
+  logic [REG_SEL_W-1:0] track_code;
+  logic [    REG_W-1:0] track_reg;
   logic [   WARP_W-1:0] track_warp_r;
   logic [REG_SEL_W-1:0] track_code_r;
-  logic [    REG_W-1:0] track_reg_r;
+
+  assign track_warp = i_track_warp;
+  assign track_code = i_track_code;
+  assign track_reg  = register(track_code);
 
   always_ff @(posedge i_clk) begin
-    track_warp_r <= track_warp_r;
-    track_code_r <= track_code_r;
+    track_warp_r <= track_warp;
+    track_code_r <= track_code;
   end
 
-  assign track_reg_r = register(track_code_r);
+  always_comb begin
+    if (!init_r) begin
+      assume ((track_warp == track_warp_r) && (track_code == track_code_r));
+    end
+  end
 
   function automatic logic is_tracked(input logic [WARP_W-1:0] warp, input logic [REG_W-1:0] dst,
                                       input logic [WARP_W-1:0] track_warp,
@@ -560,7 +572,7 @@ module cws_read_order_props
   logic track_fill;
   logic mark_used_r;
 
-  assign track_fill = i_uop_valid && (fill_warp == track_warp_r) && uop_ready[track_warp_r];
+  assign track_fill = i_uop_valid && (fill_warp == track_warp) && uop_ready[track_warp];
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
@@ -592,21 +604,21 @@ module cws_read_order_props
     lsu_header.dst = lsu_slot.dst;
     lsu_header.mask = lsu_slot.mask;
     alu_marked = alu_pipe_r[ALU_LATENCY-1].mark &&
-        is_tracked(alu_result_warp, alu_result_dst, track_warp_r, track_reg_r);
+        is_tracked(alu_result_warp, alu_result_dst, track_warp, track_reg);
     fma_marked = fma_pipe_r[FMA_LATENCY-1].mark &&
-        is_tracked(fma_result_warp, fma_result_dst, track_warp_r, track_reg_r);
+        is_tracked(fma_result_warp, fma_result_dst, track_warp, track_reg);
     sfu_marked = sfu_slot.mark &&
-        is_tracked(sfu_slot.warp, sfu_slot.dst, track_warp_r, track_reg_r);
+        is_tracked(sfu_slot.warp, sfu_slot.dst, track_warp, track_reg);
     lsu_marked = lsu_slot.mark &&
-        is_tracked(lsu_slot.warp, lsu_slot.dst, track_warp_r, track_reg_r);
+        is_tracked(lsu_slot.warp, lsu_slot.dst, track_warp, track_reg);
   end
 
   always_comb begin
-    assume ((track_code_r != '1) && (track_warp_r < WARP_W'(2 ** FILL_WARP_W)));
+    assume ((track_code != '1) && (track_warp < WARP_W'(2 ** FILL_WARP_W)));
 
     // Front end
-    if (i_uop_valid && (fill_warp == track_warp_r) && fill_uop.imm[0]) begin
-      assume (!mark_used_r && fill_uop.dst_en && (fill_uop.dst == track_reg_r));
+    if (i_uop_valid && (fill_warp == track_warp) && fill_uop.imm[0]) begin
+      assume (!mark_used_r && fill_uop.dst_en && (fill_uop.dst == track_reg));
     end
 
     // Results carry the mark of their micro-op, which is 0 for every
@@ -660,21 +672,21 @@ module cws_read_order_props
   always_comb begin
     fill.ctrl   = fill_uop.unit == UNIT_CTRL;
     fill.mark   = fill_uop.imm[0];
-    fill.writes = fill_uop.dst_en && (fill_uop.dst == track_reg_r);
+    fill.writes = fill_uop.dst_en && (fill_uop.dst == track_reg);
     for (int k = 0; k < NUM_SRCS; k++) begin
-      fill.reads[k] = fill_uop.src_en[k] && (fill_uop.src[k] == track_reg_r);
+      fill.reads[k] = fill_uop.src_en[k] && (fill_uop.src[k] == track_reg);
     end
 
     issued.ctrl   = issue.entry.unit == UNIT_CTRL;
     issued.mark   = issue.entry.imm[0];
-    issued.writes = issue.entry.dst.read && (issue.entry.dst.reg_num == track_reg_r);
+    issued.writes = issue.entry.dst.read && (issue.entry.dst.reg_num == track_reg);
     for (int k = 0; k < NUM_SRCS; k++) begin
-      issued.reads[k] = issue.entry.src[k].read && (issue.entry.src[k].reg_num == track_reg_r);
+      issued.reads[k] = issue.entry.src[k].read && (issue.entry.src[k].reg_num == track_reg);
     end
   end
 
   assign head = fifo_r[0];
-  assign track_issue = issue_valid && (issue.warp == track_warp_r);
+  assign track_issue = issue_valid && (issue.warp == track_warp);
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
@@ -776,15 +788,792 @@ module cws_read_order_props
   end
 
   // The tracked warp issues its micro-ops in fill order
-  p_issue_in_order :
-  assert property (@(posedge i_clk) disable iff (!rst_n)
-      !track_issue || (fifo_valid_r[0] && (issued == head)));
+  logic issue_order_ok;
+
+  assign issue_order_ok = !track_issue || (fifo_valid_r[0] && (issued == head));
+
+  // Strengthening invariants
+  // The assertions below tie the scoreboard, the collectors, the write
+  // buffers and the writeback path to the tracked register, so the read
+  // order follows by induction. They reach internal state by hierarchical
+  // reference.
+
+  // Register locations
+  // Each warp owns ALLOC_STEP registers from the allocation base of its own
+  // number, so a warp and register name exactly one bank and row.
+  localparam int ALLOC_SHIFT = $clog2(ALLOC_STEP);
+  localparam int RES_DEPTH = FMA_LATENCY + 2;
+  localparam int VQ_DEPTH = 4;
+  localparam int VQ_PTR_W = $clog2(VQ_DEPTH);
+  localparam int SB_READS_W = $clog2(NUM_COLLECTORS * NUM_SRCS + 1);
+  localparam int ENTRY_W = $clog2(WBUF_ENTRIES);
+  localparam int COUNT_W = 6;
+
+  function automatic logic [BANK_W-1:0] bank_of(input logic [WARP_W-1:0] warp,
+                                                input logic [REG_W-1:0] reg_num);
+    bank_of = BANK_W'(reg_num) + BANK_W'(warp);
+  endfunction
+
+  function automatic logic [ROW_W-1:0] row_of(input logic [WARP_W-1:0] warp,
+                                              input logic [REG_W-1:0] reg_num);
+    logic [PHYS_W-1:0] phys;
+    phys   = (PHYS_W'(warp) << ALLOC_SHIFT) + PHYS_W'(reg_num);
+    row_of = ROW_W'(phys >> BANK_W);
+  endfunction
+
+  function automatic logic placed(input logic [WARP_W-1:0] warp, input logic [REG_W-1:0] reg_num,
+                                  input logic [BANK_W-1:0] bank, input logic [ROW_W-1:0] row);
+    placed = (reg_num < REG_W'(ALLOC_STEP)) && (bank == bank_of(warp, reg_num))
+        && (row == row_of(warp, reg_num));
+  endfunction
+
+  function automatic logic operand_placed(input logic [WARP_W-1:0] warp, input operand_t operand);
+    operand_placed = !operand.read || placed(warp, operand.reg_num, operand.bank, operand.row);
+  endfunction
+
+  function automatic logic entry_placed(input logic [WARP_W-1:0] warp, input ibuf_entry_t entry);
+    entry_placed = operand_placed(warp, entry.dst) && (entry.unit <= 3'(UNIT_LSU));
+    for (int k = 0; k < NUM_SRCS; k++) begin
+      entry_placed = entry_placed && operand_placed(warp, entry.src[k]);
+    end
+  endfunction
+
+  function automatic fill_t decoded(input ibuf_entry_t entry, input logic [REG_W-1:0] track);
+    decoded.ctrl   = entry.unit == UNIT_CTRL;
+    decoded.mark   = entry.imm[0];
+    decoded.writes = entry.dst.read && (entry.dst.reg_num == track);
+    for (int k = 0; k < NUM_SRCS; k++) begin
+      decoded.reads[k] = entry.src[k].read && (entry.src[k].reg_num == track);
+    end
+  endfunction
+
+  function automatic logic [2:0] ones(input logic [WBUF_ENTRIES-1:0] bits);
+    ones = '0;
+    for (int i = 0; i < WBUF_ENTRIES; i++) begin
+      ones = ones + 3'(bits[i]);
+    end
+  endfunction
+
+  function automatic logic [NUM_LANES-1:0] lane_bits(input row_data_t data);
+    for (int l = 0; l < NUM_LANES; l++) begin
+      lane_bits[l] = data[l][0];
+    end
+  endfunction
+
+  // Every written lane holds its mark in the value
+  function automatic logic lanes_hold(input logic [NUM_LANES-1:0] written,
+                                      input logic [NUM_LANES-1:0] marked,
+                                      input logic [NUM_LANES-1:0] value);
+    lanes_hold = ((value ^ marked) & written) == '0;
+  endfunction
+
+  function automatic logic lanes_same(input logic [NUM_LANES-1:0] written,
+                                      input logic [NUM_LANES-1:0] marked,
+                                      input logic [NUM_LANES-1:0] other_written,
+                                      input logic [NUM_LANES-1:0] other_marked);
+    lanes_same = (written == other_written) && lanes_hold(written, marked, other_marked);
+  endfunction
+
+  logic [BANK_W-1:0] track_bank;
+  logic [ ROW_W-1:0] track_row;
+
+  assign track_bank = bank_of(track_warp, track_reg);
+  assign track_row  = row_of(track_warp, track_reg);
+
+  // Tracked write in flight and the register-file value
+  // A tracked write is in flight from its issue to its register-file write.
+  // The scoreboard holds back a second write of the register meanwhile, so
+  // one shadow covers it. The landed value follows the bank writes.
+  logic                 landing;
+  logic                 flight_r;
+  logic [NUM_LANES-1:0] flight_mask_r;
+  logic                 flight_mark_r;
+  logic [NUM_LANES-1:0] landed_written_r;
+  logic [NUM_LANES-1:0] landed_marked_r;
+
+  assign landing = write_release.valid && (write_release.warp == track_warp)
+      && (write_release.reg_num == track_reg);
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      flight_r         <= 1'b0;
+      landed_written_r <= '0;
+    end else begin
+      if (landing) begin
+        flight_r <= 1'b0;
+        for (int l = 0; l < NUM_LANES; l++) begin
+          if (bank_write[track_bank].mask[l]) begin
+            landed_written_r[l] <= 1'b1;
+            landed_marked_r[l]  <= bank_write_data[l][0];
+          end
+        end
+      end
+      if (track_issue && head.writes) begin
+        flight_r      <= 1'b1;
+        flight_mask_r <= issue.mask;
+        flight_mark_r <= head.mark;
+      end
+    end
+  end
+
+  // Internal state
+  logic [NUM_BANKS-1:0][WBUF_ENTRIES-1:0]                wbuf_valid;
+  logic [NUM_BANKS-1:0][WBUF_ENTRIES-1:0]                wbuf_filled;
+  logic [NUM_BANKS-1:0][WBUF_ENTRIES-1:0][    ROW_W-1:0] wbuf_row;
+  logic [NUM_BANKS-1:0][WBUF_ENTRIES-1:0][NUM_LANES-1:0] wbuf_mask;
+  logic [NUM_BANKS-1:0][WBUF_ENTRIES-1:0][NUM_LANES-1:0] wbuf_data;
+  logic [NUM_BANKS-1:0]                                  wbuf_fill;
+  logic [NUM_BANKS-1:0][     ENTRY_W-1:0]                wbuf_fill_entry;
+  logic [NUM_BANKS-1:0][   NUM_LANES-1:0]                ram_out;
+  logic [NUM_BANKS-1:0][   BANK_ROWS-1:0][NUM_LANES-1:0] ram_rows;
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_state
+    assign wbuf_valid[b]      = g_bank[b].u_rf_bank.valid_r;
+    assign wbuf_filled[b]     = g_bank[b].u_rf_bank.filled_r;
+    assign wbuf_fill[b]       = g_bank[b].u_rf_bank.fill_valid_r;
+    assign wbuf_fill_entry[b] = g_bank[b].u_rf_bank.fill_entry_r;
+    assign ram_out[b]         = lane_bits(row_data_t'(g_bank[b].u_rf_bank.u_ram.o_rdata));
+
+    for (genvar e = 0; e < WBUF_ENTRIES; e++) begin : g_entry
+      assign wbuf_row[b][e]  = g_bank[b].u_rf_bank.row_r[e];
+      assign wbuf_mask[b][e] = g_bank[b].u_rf_bank.mask_r[e];
+      assign wbuf_data[b][e] = lane_bits(g_bank[b].u_rf_bank.data_r[e]);
+    end
+
+    for (genvar r = 0; r < BANK_ROWS; r++) begin : g_row
+      assign ram_rows[b][r] = lane_bits(row_data_t'(g_bank[b].u_rf_bank.u_ram.g_flops.mem_r[r]));
+    end
+  end
+
+  logic      [ NUM_COLLECTORS-1:0]                                  coll_fresh;
+  logic      [ NUM_COLLECTORS-1:0][  NUM_SRCS-1:0]                  coll_pending;
+  logic      [ NUM_COLLECTORS-1:0][  NUM_SRCS-1:0]                  coll_arriving;
+  logic      [ NUM_COLLECTORS-1:0][  NUM_SRCS-1:0]                  coll_hit;
+  logic      [ NUM_COLLECTORS-1:0][  NUM_SRCS-1:0]                  coll_clear;
+  logic      [ NUM_COLLECTORS-1:0][  NUM_SRCS-1:0]                  coll_reuse;
+  logic      [ NUM_COLLECTORS-1:0][  NUM_SRCS-1:0][NUM_LANES-1:0]   coll_data;
+  logic      [      NUM_WARPS-1:0][SB_ENTRIES-1:0][    REG_W-1:0]   sb_reg;
+  logic      [      NUM_WARPS-1:0][SB_ENTRIES-1:0]                  sb_write;
+  logic      [      NUM_WARPS-1:0][SB_ENTRIES-1:0][SB_READS_W-1:0]  sb_reads;
+  logic      [      NUM_WARPS-1:0][SB_ENTRIES-1:0][SB_READS_W-1:0]  sb_release;
+  logic      [      NUM_WARPS-1:0]                                  eligible;
+  booking_t  [      RES_DEPTH-1:0]                                  res;
+  logic                                                             fixed_valid;
+  logic      [         WARP_W-1:0]                                  fixed_warp;
+  logic      [          REG_W-1:0]                                  fixed_dst;
+  logic      [         BANK_W-1:0]                                  fixed_bank;
+  logic      [          ROW_W-1:0]                                  fixed_row;
+  logic      [      NUM_LANES-1:0]                                  fixed_mask;
+  logic      [      NUM_LANES-1:0]                                  fixed_data;
+  logic      [       VQ_DEPTH-1:0]                                  vq_dst_en;
+  logic      [       VQ_DEPTH-1:0][    WARP_W-1:0]                  vq_warp;
+  logic      [       VQ_DEPTH-1:0][     REG_W-1:0]                  vq_dst;
+  logic      [       VQ_DEPTH-1:0][    BANK_W-1:0]                  vq_bank;
+  logic      [       VQ_DEPTH-1:0][     ROW_W-1:0]                  vq_row;
+  logic      [       VQ_DEPTH-1:0][ NUM_LANES-1:0]                  vq_mask;
+  logic      [       VQ_DEPTH-1:0][ NUM_LANES-1:0]                  vq_data;
+  logic      [       VQ_PTR_W-1:0]                                  vq_head;
+  logic      [       VQ_PTR_W-1:0]                                  vq_tail;
+  logic      [     VQ_PTR_W:0]                                      vq_count;
+
+  assign coll_fresh    = u_collector.fresh_r;
+  assign coll_pending  = u_collector.pending_r;
+  assign coll_arriving = u_collector.arriving_r;
+  assign coll_hit      = u_collector.hit_r;
+  assign coll_clear    = u_collector.clear_r;
+  assign coll_reuse    = u_collector.reuse_valid_r;
+  assign sb_reg        = u_scoreboard.reg_r;
+  assign sb_write      = u_scoreboard.write_r;
+  assign sb_reads      = u_scoreboard.reads_r;
+  assign sb_release    = u_scoreboard.release_r;
+  assign eligible      = u_scheduler.elig_r;
+  assign res           = u_dispatch.res_r;
+  assign fixed_valid   = u_writeback.fixed_r.valid;
+  assign fixed_warp    = u_writeback.fixed_r.warp;
+  assign fixed_dst     = u_writeback.fixed_r.dst;
+  assign fixed_bank    = u_writeback.fixed_r.bank;
+  assign fixed_row     = u_writeback.fixed_r.row;
+  assign fixed_mask    = u_writeback.fixed_r.mask;
+  assign fixed_data    = lane_bits(u_writeback.fixed_data_r);
+  assign vq_head       = u_writeback.head_r;
+  assign vq_tail       = u_writeback.tail_r;
+  assign vq_count      = u_writeback.count_r;
+
+  for (genvar c = 0; c < NUM_COLLECTORS; c++) begin : g_coll_state
+    for (genvar k = 0; k < NUM_SRCS; k++) begin : g_slot
+      assign coll_data[c][k] = lane_bits(u_collector.data_r[c][k]);
+    end
+  end
+
+  logic [VQ_DEPTH-1:0] vq_held;
+
+  always_comb begin
+    for (int i = 0; i < VQ_DEPTH; i++) begin
+      vq_held[i] = (VQ_PTR_W'(VQ_PTR_W'(i) - vq_head) < VQ_PTR_W'(vq_count))
+          || (vq_count == (VQ_PTR_W + 1)'(VQ_DEPTH));
+    end
+  end
+
+  for (genvar i = 0; i < VQ_DEPTH; i++) begin : g_queue_state
+    assign vq_dst_en[i] = u_writeback.vq_r[i].dst_en;
+    assign vq_warp[i]   = u_writeback.vq_r[i].warp;
+    assign vq_dst[i]    = u_writeback.vq_r[i].dst;
+    assign vq_bank[i]   = u_writeback.vq_r[i].bank;
+    assign vq_row[i]    = u_writeback.vq_r[i].row;
+    assign vq_mask[i]   = u_writeback.vq_r[i].mask;
+    assign vq_data[i]   = lane_bits(u_writeback.vq_data_r[i]);
+  end
+
+  // Tracked slots and writers
+  // A tracked slot is a collector operand slot of the tracked warp that
+  // reads the tracked register. It is live until its read release.
+  logic [NUM_COLLECTORS-1:0][NUM_SRCS-1:0] track_slot;
+  logic [NUM_COLLECTORS-1:0][NUM_SRCS-1:0] slot_live;
+  logic [NUM_COLLECTORS-1:0]               coll_writer;
+  logic [       COUNT_W-1:0]               live_count;
+  logic [       COUNT_W-1:0]               released;
+  logic [       COUNT_W-1:0]               released_r;
+
+  always_comb begin
+    live_count = '0;
+    released   = '0;
+    for (int c = 0; c < NUM_COLLECTORS; c++) begin
+      fill_t held;
+      held           = decoded(coll_uop[c].entry, track_reg);
+      coll_writer[c] = coll_busy[c] && (coll_uop[c].warp == track_warp) && held.writes;
+      for (int k = 0; k < NUM_SRCS; k++) begin
+        track_slot[c][k] = coll_busy[c] && (coll_uop[c].warp == track_warp) && held.reads[k];
+        slot_live[c][k] = track_slot[c][k]
+            && (coll_pending[c][k] || coll_arriving[c][k] || coll_hit[c][k]);
+        live_count = live_count + COUNT_W'(slot_live[c][k]);
+        released = released + COUNT_W'(track_slot[c][k] && (coll_arriving[c][k] || coll_hit[c][k]));
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      released_r <= '0;
+    end else begin
+      released_r <= released;
+    end
+  end
+
+  // Invariant terms
+  logic order_ok;
+  logic placed_ok;
+  logic slots_ok;
+  logic expect_ok;
+  logic flight_ok;
+  logic written_ok;
+  logic sb_write_ok;
+  logic sb_reads_ok;
+  logic sb_unique_ok;
+  logic eligible_ok;
+  logic exclusive_ok;
+  logic data_ok;
+  logic bookings_ok;
+  logic credits_ok;
+  logic wbuf_ok;
+  logic rf_ok;
+  logic queue_ok;
+
+  // Scheduler picks
+  // Without launches the warp age stays at its reset order.
+  logic sched_ok;
+
+  always_comb begin
+    logic [NUM_WARPS-1:0] last;
+    last     = u_scheduler.last_r;
+    sched_ok = (last & (last - 1'b1)) == '0;
+    for (int i = 0; i < NUM_WARPS; i++) begin
+      for (int j = 0; j < NUM_WARPS; j++) begin
+        if (u_scheduler.older_r[i][j] != (i < j)) begin
+          sched_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Micro-op buffer of the tracked warp against the fill mirror
+  always_comb begin
+    order_ok = ((second_valid & ~head_valid) == '0)
+        && (fifo_valid_r == {second_valid[track_warp], head_valid[track_warp]})
+        && (!fifo_valid_r[0] || (fifo_r[0] == decoded(head_entry[track_warp], track_reg)))
+        && (!fifo_valid_r[1] || (fifo_r[1] == decoded(second_entry[track_warp], track_reg)));
+  end
+
+  // Every held operand names the bank and row of its warp and register
+  always_comb begin
+    placed_ok = 1'b1;
+    for (int w = 0; w < NUM_WARPS; w++) begin
+      if (head_valid[w] && !entry_placed(WARP_W'(w), head_entry[w])) begin
+        placed_ok = 1'b0;
+      end
+      if (second_valid[w] && !entry_placed(WARP_W'(w), second_entry[w])) begin
+        placed_ok = 1'b0;
+      end
+    end
+    for (int c = 0; c < NUM_COLLECTORS; c++) begin
+      if (coll_busy[c] && !entry_placed(coll_uop[c].warp, coll_uop[c].entry)) begin
+        placed_ok = 1'b0;
+      end
+    end
+    for (int k = 0; k < RES_DEPTH; k++) begin
+      if (res[k].valid && !placed(res[k].warp, res[k].dst, res[k].bank, res[k].row)) begin
+        placed_ok = 1'b0;
+      end
+    end
+    if (fixed_valid && !placed(fixed_warp, fixed_dst, fixed_bank, fixed_row)) begin
+      placed_ok = 1'b0;
+    end
+    for (int i = 0; i < VQ_DEPTH; i++) begin
+      if (vq_held[i] && vq_dst_en[i] && !placed(vq_warp[i], vq_dst[i], vq_bank[i], vq_row[i])) begin
+        placed_ok = 1'b0;
+      end
+    end
+    if (sfu_valid && sfu.dst_en && (sfu.dst >= REG_W'(ALLOC_STEP))) begin
+      placed_ok = 1'b0;
+    end
+    if (lsu_valid && lsu.dst_en && (lsu.dst >= REG_W'(ALLOC_STEP))) begin
+      placed_ok = 1'b0;
+    end
+    for (int s = 0; s < VAR_SLOTS; s++) begin
+      if (sfu_slot_r[s].valid && sfu_slot_r[s].dst_en && (sfu_slot_r[s].dst >= REG_W'(ALLOC_STEP))) begin
+        placed_ok = 1'b0;
+      end
+      if (lsu_slot_r[s].valid && lsu_slot_r[s].dst_en && (lsu_slot_r[s].dst >= REG_W'(ALLOC_STEP))) begin
+        placed_ok = 1'b0;
+      end
+    end
+  end
+
+  // Collector slot state
+  always_comb begin
+    slots_ok = 1'b1;
+    for (int c = 0; c < NUM_COLLECTORS; c++) begin
+      for (int k = 0; k < NUM_SRCS; k++) begin
+        logic [2:0] state;
+        state = {coll_pending[c][k], coll_arriving[c][k], coll_hit[c][k]};
+        if ((state != '0) && !(coll_busy[c] && coll_uop[c].entry.src[k].read)) begin
+          slots_ok = 1'b0;
+        end
+        if ((state & (state - 3'd1)) != '0) begin
+          slots_ok = 1'b0;
+        end
+        if (coll_reuse[c][k] && !coll_uop[c].entry.src[k].read) begin
+          slots_ok = 1'b0;
+        end
+        if (coll_clear[c][k] && coll_uop[c].entry.src[k].read) begin
+          slots_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Expectations kept with the collectors
+  always_comb begin
+    expect_ok = 1'b1;
+    for (int c = 0; c < NUM_COLLECTORS; c++) begin
+      if (coll_busy[c]) begin
+        if (coll_expect_r[c].track != (coll_uop[c].warp == track_warp)) begin
+          expect_ok = 1'b0;
+        end
+        if (coll_expect_r[c].track
+            && (coll_expect_r[c].reads != decoded(coll_uop[c].entry, track_reg).reads)) begin
+          expect_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  // The tracked write in flight sits in exactly one place, with the mask
+  // and mark it was issued with
+  always_comb begin
+    logic [COUNT_W-1:0] places;
+    logic               same;
+    places = '0;
+    same   = 1'b1;
+    for (int c = 0; c < NUM_COLLECTORS; c++) begin
+      if (coll_writer[c]) begin
+        places = places + 1'b1;
+        same   = same && (coll_uop[c].entry.imm[0] == flight_mark_r)
+            && (coll_uop[c].mask == flight_mask_r);
+      end
+    end
+    if (alu_valid && alu.dst_en && is_tracked(alu.warp, alu.dst, track_warp, track_reg)) begin
+      places = places + 1'b1;
+      same   = same && (alu.imm[0] == flight_mark_r) && (alu.mask == flight_mask_r);
+    end
+    if (fma_valid && fma.dst_en && is_tracked(fma.warp, fma.dst, track_warp, track_reg)) begin
+      places = places + 1'b1;
+      same   = same && (fma.imm[0] == flight_mark_r) && (fma.mask == flight_mask_r);
+    end
+    for (int j = 0; j < ALU_LATENCY; j++) begin
+      if (alu_pipe_r[j].valid && is_tracked(alu_pipe_r[j].warp, alu_pipe_r[j].dst, track_warp, track_reg)) begin
+        places = places + 1'b1;
+        same   = same && (alu_pipe_r[j].mark == flight_mark_r);
+      end
+    end
+    for (int j = 0; j < FMA_LATENCY; j++) begin
+      if (fma_pipe_r[j].valid && is_tracked(fma_pipe_r[j].warp, fma_pipe_r[j].dst, track_warp, track_reg)) begin
+        places = places + 1'b1;
+        same   = same && (fma_pipe_r[j].mark == flight_mark_r);
+      end
+    end
+    if (sfu_valid && sfu.dst_en && is_tracked(sfu.warp, sfu.dst, track_warp, track_reg)) begin
+      places = places + 1'b1;
+      same   = same && (sfu.imm[0] == flight_mark_r) && (sfu.mask == flight_mask_r);
+    end
+    if (lsu_valid && lsu.dst_en && is_tracked(lsu.warp, lsu.dst, track_warp, track_reg)) begin
+      places = places + 1'b1;
+      same   = same && (lsu.imm[0] == flight_mark_r) && (lsu.mask == flight_mask_r);
+    end
+    for (int s = 0; s < VAR_SLOTS; s++) begin
+      if (sfu_slot_r[s].valid && sfu_slot_r[s].dst_en
+          && is_tracked(sfu_slot_r[s].warp, sfu_slot_r[s].dst, track_warp, track_reg)) begin
+        places = places + 1'b1;
+        same   = same && (sfu_slot_r[s].mark == flight_mark_r) && (sfu_slot_r[s].mask == flight_mask_r);
+      end
+      if (lsu_slot_r[s].valid && lsu_slot_r[s].dst_en
+          && is_tracked(lsu_slot_r[s].warp, lsu_slot_r[s].dst, track_warp, track_reg)) begin
+        places = places + 1'b1;
+        same   = same && (lsu_slot_r[s].mark == flight_mark_r) && (lsu_slot_r[s].mask == flight_mask_r);
+      end
+    end
+    for (int i = 0; i < VQ_DEPTH; i++) begin
+      if (vq_held[i] && vq_dst_en[i] && is_tracked(vq_warp[i], vq_dst[i], track_warp, track_reg)) begin
+        places = places + 1'b1;
+        same   = same && (vq_mask[i] == flight_mask_r) && (vq_data[i] == {NUM_LANES{flight_mark_r}});
+      end
+    end
+    if (fixed_valid && is_tracked(fixed_warp, fixed_dst, track_warp, track_reg)) begin
+      places = places + 1'b1;
+      same   = same && (fixed_mask == flight_mask_r) && (fixed_data == {NUM_LANES{flight_mark_r}});
+    end
+    for (int k = 0; k < RES_DEPTH; k++) begin
+      if (res[k].valid && is_tracked(res[k].warp, res[k].dst, track_warp, track_reg)) begin
+        same = same && (res[k].mask == flight_mask_r);
+      end
+    end
+    flight_ok = (places == COUNT_W'(flight_r)) && same;
+  end
+
+  // Program-order writes against the landed value and the write in flight
+  always_comb begin
+    if (flight_r) begin
+      written_ok = (written_r == (landed_written_r | flight_mask_r))
+          && lanes_hold(flight_mask_r, {NUM_LANES{flight_mark_r}}, marked_r)
+          && lanes_hold(landed_written_r & ~flight_mask_r, landed_marked_r, marked_r);
+    end else begin
+      written_ok = lanes_same(written_r, marked_r, landed_written_r, landed_marked_r);
+    end
+  end
+
+  // Scoreboard entries of the tracked warp
+  // Each register has at most one valid entry. The pending reads of the
+  // tracked register are its live reads in the collectors.
+  logic t_write_pending;
+  logic t_reads_pending;
+
+  always_comb begin
+    logic [   COUNT_W-1:0] reads_sum;
+    logic [   COUNT_W-1:0] release_sum;
+    logic [SB_ENTRIES-1:0] valid;
+    logic                  write_entry;
+    reads_sum       = '0;
+    release_sum     = '0;
+    write_entry     = 1'b0;
+    t_write_pending = 1'b0;
+    t_reads_pending = 1'b0;
+    sb_reads_ok     = 1'b1;
+    for (int e = 0; e < SB_ENTRIES; e++) begin
+      valid[e] = sb_write[track_warp][e] || (sb_reads[track_warp][e] != sb_release[track_warp][e]);
+      if (sb_reg[track_warp][e] == track_reg) begin
+        reads_sum       = reads_sum + COUNT_W'(sb_reads[track_warp][e]);
+        release_sum     = release_sum + COUNT_W'(sb_release[track_warp][e]);
+        write_entry     = write_entry || sb_write[track_warp][e];
+        t_write_pending = t_write_pending || (sb_write[track_warp][e] && !landing);
+        t_reads_pending = t_reads_pending || (sb_reads[track_warp][e] != sb_release[track_warp][e]);
+        if (sb_release[track_warp][e] > sb_reads[track_warp][e]) begin
+          sb_reads_ok = 1'b0;
+        end
+      end
+    end
+    sb_unique_ok = 1'b1;
+    for (int e = 0; e < SB_ENTRIES; e++) begin
+      for (int f = e + 1; f < SB_ENTRIES; f++) begin
+        if (valid[e] && valid[f] && (sb_reg[track_warp][e] == sb_reg[track_warp][f])) begin
+          sb_unique_ok = 1'b0;
+        end
+      end
+    end
+    if ((release_sum != released_r) || (reads_sum != live_count + released_r)) begin
+      sb_reads_ok = 1'b0;
+    end
+    sb_write_ok = write_entry == flight_r;
+  end
+
+  // An eligible head of the tracked warp has no hazard on the register
+  always_comb begin
+    fill_t next;
+    next = decoded(head_entry[track_warp], track_reg);
+    eligible_ok = !eligible[track_warp] || (head_valid[track_warp] && !head_blocked[track_warp]
+        && (!next.writes || (!t_write_pending && !t_reads_pending))
+        && ((next.reads == '0) || !t_write_pending));
+  end
+
+  // A live read of the register sees no write in flight but its own
+  always_comb begin
+    exclusive_ok = 1'b1;
+    for (int c = 0; c < NUM_COLLECTORS; c++) begin
+      for (int k = 0; k < NUM_SRCS; k++) begin
+        if (slot_live[c][k] && flight_r && !coll_writer[c]) begin
+          exclusive_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Operand data of the tracked slots and of reuse copies
+  always_comb begin
+    data_ok = 1'b1;
+    for (int c = 0; c < NUM_COLLECTORS; c++) begin
+      for (int k = 0; k < NUM_SRCS; k++) begin
+        if (track_slot[c][k]) begin
+          if (coll_pending[c][k] || coll_arriving[c][k]) begin
+            if (!lanes_same(coll_expect_r[c].written, coll_expect_r[c].marked, landed_written_r,
+                            landed_marked_r)) begin
+              data_ok = 1'b0;
+            end
+            if (coll_arriving[c][k]
+                && !lanes_hold(landed_written_r, landed_marked_r, lane_bits(bank_data[track_bank]))) begin
+              data_ok = 1'b0;
+            end
+          end else if (!lanes_hold(coll_expect_r[c].written, coll_expect_r[c].marked, coll_data[c][k])) begin
+            data_ok = 1'b0;
+          end
+        end
+        if (coll_reuse[c][k] && (coll_uop[c].warp == track_warp)
+            && (coll_uop[c].entry.src[k].reg_num == track_reg) && !coll_pending[c][k]
+            && !coll_arriving[c][k]
+            && !lanes_hold(landed_written_r, landed_marked_r, coll_data[c][k])) begin
+          data_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Booked writeback slots against the fixed-latency units
+  always_comb begin
+    bookings_ok = 1'b1;
+    for (int k = 0; k < RES_DEPTH; k++) begin
+      logic              alu_here;
+      logic              fma_here;
+      logic [WARP_W-1:0] warp;
+      logic [ REG_W-1:0] dst;
+      alu_here = 1'b0;
+      fma_here = 1'b0;
+      warp     = '0;
+      dst      = '0;
+      if (k == ALU_LATENCY) begin
+        alu_here = alu_valid && alu.dst_en;
+        warp     = alu.warp;
+        dst      = alu.dst;
+      end else if (k < ALU_LATENCY) begin
+        alu_here = alu_pipe_r[ALU_LATENCY-1-k].valid;
+        warp     = alu_pipe_r[ALU_LATENCY-1-k].warp;
+        dst      = alu_pipe_r[ALU_LATENCY-1-k].dst;
+      end
+      if (k == FMA_LATENCY) begin
+        fma_here = fma_valid && fma.dst_en;
+        if (fma_here) begin
+          warp = fma.warp;
+          dst  = fma.dst;
+        end
+      end else if (k < FMA_LATENCY) begin
+        fma_here = fma_pipe_r[FMA_LATENCY-1-k].valid;
+        if (fma_here) begin
+          warp = fma_pipe_r[FMA_LATENCY-1-k].warp;
+          dst  = fma_pipe_r[FMA_LATENCY-1-k].dst;
+        end
+      end
+      if ((alu_here && fma_here) || (res[k].valid != (alu_here || fma_here))) begin
+        bookings_ok = 1'b0;
+      end
+      if (res[k].valid && ((res[k].fma != fma_here) || (res[k].warp != warp) || (res[k].dst != dst))) begin
+        bookings_ok = 1'b0;
+      end
+    end
+  end
+
+  // Write-buffer credits of every bank
+  always_comb begin
+    credits_ok = 1'b1;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      logic [3:0] count;
+      count = 4'(fixed_valid && (fixed_bank == BANK_W'(b)));
+      for (int k = 0; k < RES_DEPTH; k++) begin
+        count = count + 4'(res[k].valid && (res[k].bank == BANK_W'(b)));
+      end
+      if ((4'(booked[b]) != count) || (bank_used[b] != 3'(ones(wbuf_valid[b])))
+          || (4'(bank_used[b]) + 4'(booked[b]) > 4'(WBUF_ENTRIES))) begin
+        credits_ok = 1'b0;
+      end
+    end
+  end
+
+  // Write buffer of the tracked row
+  // A partial entry waiting for its fill holds the RAM row in the RAM
+  // output register for its uncovered lanes.
+  always_comb begin
+    logic [ENTRY_W-1:0] entry;
+    logic [COUNT_W-1:0] hits;
+    entry = wbuf_fill_entry[track_bank];
+    hits  = '0;
+    for (int e = 0; e < WBUF_ENTRIES; e++) begin
+      hits = hits + COUNT_W'(wbuf_valid[track_bank][e] && (wbuf_row[track_bank][e] == track_row));
+    end
+    wbuf_ok = (hits <= COUNT_W'(1))
+        && (!wbuf_fill[track_bank] || wbuf_valid[track_bank][entry])
+        && (!wbuf_fill[track_bank] || (wbuf_row[track_bank][entry] != track_row)
+            || ((((ram_out[track_bank] ^ ram_rows[track_bank][track_row])
+                  & ~wbuf_mask[track_bank][entry]) == '0)
+                && (!wbuf_filled[track_bank][entry] || (wbuf_mask[track_bank][entry] == '1))));
+  end
+
+  // Register-file value of the tracked row
+  always_comb begin
+    logic [NUM_LANES-1:0] value;
+    value = ram_rows[track_bank][track_row];
+    for (int e = 0; e < WBUF_ENTRIES; e++) begin
+      for (int l = 0; l < NUM_LANES; l++) begin
+        if (wbuf_valid[track_bank][e] && (wbuf_row[track_bank][e] == track_row)
+            && (wbuf_filled[track_bank][e] || wbuf_mask[track_bank][e][l])) begin
+          value[l] = wbuf_data[track_bank][e][l];
+        end
+      end
+    end
+    rf_ok = lanes_hold(landed_written_r, landed_marked_r, value);
+  end
+
+  // Variable-result queue
+  always_comb begin
+    queue_ok = (vq_count <= (VQ_PTR_W + 1)'(VQ_DEPTH)) && (vq_tail == vq_head + VQ_PTR_W'(vq_count));
+  end
+
+  // Checks and induction parts
+  // Every check is asserted in the cycle it describes. Without
+  // CWS_READ_ORDER_PART all of them are asserted from reset. With it, every
+  // check is assumed for the cycle before and only the checks of that part
+  // are asserted, so the three parts together are one induction step for
+  // all checks and each solver run stays short.
+  typedef enum int {
+    CHECK_SCHED,
+    CHECK_ORDER,
+    CHECK_PLACED,
+    CHECK_SLOTS,
+    CHECK_EXPECT,
+    CHECK_FLIGHT,
+    CHECK_WRITTEN,
+    CHECK_SB_WRITE,
+    CHECK_SB_UNIQUE,
+    CHECK_EXCLUSIVE,
+    CHECK_DATA,
+    CHECK_BOOKINGS,
+    CHECK_CREDITS,
+    CHECK_ELIGIBLE,
+    CHECK_SB_READS,
+    CHECK_WBUF,
+    CHECK_RF,
+    CHECK_QUEUE,
+    CHECK_ISSUE_ORDER,
+    CHECK_READ_ORDER,
+    NUM_CHECKS
+  } check_e;
+
+  logic [NUM_CHECKS-1:0] checks;
+  logic [NUM_CHECKS-1:0] asserted;
+
+  always_comb begin
+    checks[CHECK_SCHED] = sched_ok;
+    checks[CHECK_ORDER] = order_ok;
+    checks[CHECK_PLACED] = placed_ok;
+    checks[CHECK_SLOTS] = slots_ok;
+    checks[CHECK_EXPECT] = expect_ok;
+    checks[CHECK_FLIGHT] = flight_ok;
+    checks[CHECK_WRITTEN] = written_ok;
+    checks[CHECK_SB_WRITE] = sb_write_ok;
+    checks[CHECK_SB_UNIQUE] = sb_unique_ok;
+    checks[CHECK_EXCLUSIVE] = exclusive_ok;
+    checks[CHECK_DATA] = data_ok;
+    checks[CHECK_BOOKINGS] = bookings_ok;
+    checks[CHECK_CREDITS] = credits_ok;
+    checks[CHECK_ELIGIBLE] = eligible_ok;
+    checks[CHECK_SB_READS] = sb_reads_ok;
+    checks[CHECK_WBUF] = wbuf_ok;
+    checks[CHECK_RF] = rf_ok;
+    checks[CHECK_QUEUE] = queue_ok;
+    checks[CHECK_ISSUE_ORDER] = issue_order_ok;
+    checks[CHECK_READ_ORDER]  = port_order_ok == '1;
+  end
+
+`ifdef CWS_READ_ORDER_PART
+  logic held_r = 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    held_r <= init_r || (checks == '1);
+  end
+
+  always_comb begin
+    asserted = '0;
+    case (`CWS_READ_ORDER_PART)
+      1: asserted[CHECK_ELIGIBLE] = 1'b1;
+      2: asserted[CHECK_SB_READS] = 1'b1;
+      default: begin
+        asserted                 = '1;
+        asserted[CHECK_ELIGIBLE] = 1'b0;
+        asserted[CHECK_SB_READS] = 1'b0;
+      end
+    endcase
+    assume (held_r);
+  end
+`else
+  assign asserted = '1;
+`endif
+
+  always_comb begin
+    if (rst_n) begin
+      a_sched : assert (!asserted[CHECK_SCHED] || sched_ok);
+      a_order : assert (!asserted[CHECK_ORDER] || order_ok);
+      a_placed : assert (!asserted[CHECK_PLACED] || placed_ok);
+      a_slots : assert (!asserted[CHECK_SLOTS] || slots_ok);
+      a_expect : assert (!asserted[CHECK_EXPECT] || expect_ok);
+      a_flight : assert (!asserted[CHECK_FLIGHT] || flight_ok);
+      a_written : assert (!asserted[CHECK_WRITTEN] || written_ok);
+      a_sb_write : assert (!asserted[CHECK_SB_WRITE] || sb_write_ok);
+      a_sb_unique : assert (!asserted[CHECK_SB_UNIQUE] || sb_unique_ok);
+      a_exclusive : assert (!asserted[CHECK_EXCLUSIVE] || exclusive_ok);
+      a_data : assert (!asserted[CHECK_DATA] || data_ok);
+      a_bookings : assert (!asserted[CHECK_BOOKINGS] || bookings_ok);
+      a_credits : assert (!asserted[CHECK_CREDITS] || credits_ok);
+      a_eligible : assert (!asserted[CHECK_ELIGIBLE] || eligible_ok);
+      a_sb_reads : assert (!asserted[CHECK_SB_READS] || sb_reads_ok);
+      a_wbuf : assert (!asserted[CHECK_WBUF] || wbuf_ok);
+      a_rf : assert (!asserted[CHECK_RF] || rf_ok);
+      a_queue : assert (!asserted[CHECK_QUEUE] || queue_ok);
+      p_issue_in_order : assert (!asserted[CHECK_ISSUE_ORDER] || issue_order_ok);
+    end
+  end
 
   // Read order: every operand of the tracked register is the latest earlier
   // write of the tracked warp in every lane written so far
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
-    p_read_order :
-    assert property (@(posedge i_clk) disable iff (!rst_n) port_order_ok[p]);
+    always_comb begin
+      if (rst_n) begin
+        p_read_order : assert (!asserted[CHECK_READ_ORDER] || port_order_ok[p]);
+      end
+    end
   end
 
 `ifdef CWS_PROOF_COVER
