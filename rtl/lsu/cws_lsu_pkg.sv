@@ -184,20 +184,31 @@ package cws_lsu_pkg;
     lsu_op_t              op;
   } lsu_header_t;
 
+  // Front units: A1 and A2 records
+  // A lane's word address is its byte address without the byte bits. The
+  // global split reads the line and the word within the line from it, the
+  // shared split the bank and the row.
+  localparam int WORD_ADDR_W = ADDR_W - BYTE_SEL_W;
+  localparam int SHARED_ADDR_W = $clog2(SHARED_BYTES);
+
   // Micro-op after A1, toward the split
   // lanes holds the lanes that access memory: active and not faulted. Store
-  // data and byte enables are already placed at their byte positions within
-  // the lane's word.
+  // data is repeated across the word and byte_en marks the lane's bytes in
+  // it. A load has no byte enables.
   typedef struct packed {
-    logic [PMT_W-1:0]                     entry;
-    lsu_op_t                              op;
-    logic [NUM_LANES-1:0]                 lanes;
-    logic [NUM_LANES-1:0][ADDR_W-1:0]     addr;
-    logic [NUM_LANES-1:0][WORD_BYTES-1:0] byte_en;
-    logic [NUM_LANES-1:0][DATA_W-1:0]     data;
+    logic [PMT_W-1:0]                      entry;
+    lsu_op_t                               op;
+    logic [NUM_LANES-1:0]                  lanes;
+    logic [NUM_LANES-1:0][WORD_ADDR_W-1:0] word_addr;
+    logic [NUM_LANES-1:0][WORD_BYTES-1:0]  byte_en;
+    logic [NUM_LANES-1:0][DATA_W-1:0]      data;
   } lsu_agu_t;
 
   // A1 result recorded in the PMT for the micro-op's lanes
+  // pending equals the micro-op's lanes. offset holds the byte address's
+  // low bits, the byte within the line for a global access and the bank and
+  // byte within the word for a shared one. The fault is the lowest faulted
+  // lane's, or the unknown opcode's.
   typedef struct packed {
     logic [PMT_W-1:0]                        entry;
     logic [NUM_LANES-1:0]                    pending;
@@ -207,6 +218,9 @@ package cws_lsu_pkg;
   } lsu_pmt_init_t;
 
   // Global line access from the split
+  // A store's bytes sit at their line positions. Where two lanes write one
+  // byte, the higher-numbered lane's byte is kept. last marks the micro-op's
+  // final access.
   typedef struct packed {
     logic [PMT_W-1:0]       entry;
     lsu_op_t                op;
@@ -228,6 +242,36 @@ package cws_lsu_pkg;
     logic [SHARED_BANKS-1:0][WORD_BYTES-1:0]   byte_en;
     logic [SHARED_BANKS-1:0][DATA_W-1:0]       data;
   } lsu_shared_access_t;
+
+  // Shared access handed to A5
+  // data holds the word of every bank the access read, the lanes pick
+  // theirs by the bank in their offset. A store's data is not defined.
+  typedef struct packed {
+    logic [PMT_W-1:0]                    entry;
+    logic                                last;
+    logic [NUM_LANES-1:0]                lanes;
+    logic [SHARED_BANKS-1:0][DATA_W-1:0] data;
+  } lsu_shared_result_t;
+
+  // Lowest and highest set bit of a lane vector, as one-hot vectors
+  // Both use a log-depth prefix OR, so a 32-lane pick is five OR levels.
+  function automatic logic [NUM_LANES-1:0] lsu_lowest(logic [NUM_LANES-1:0] bits);
+    logic [NUM_LANES-1:0] below;
+    below = bits << 1;
+    for (int step = 1; step < NUM_LANES; step = step * 2) begin
+      below = below | (below << step);
+    end
+    return bits & ~below;
+  endfunction
+
+  function automatic logic [NUM_LANES-1:0] lsu_highest(logic [NUM_LANES-1:0] bits);
+    logic [NUM_LANES-1:0] above;
+    above = bits >> 1;
+    for (int step = 1; step < NUM_LANES; step = step * 2) begin
+      above = above | (above >> step);
+    end
+    return bits & ~above;
+  endfunction
 
   // APB register map (byte addresses)
   localparam logic [APB_ADDR_W-1:0] LSU_ADDR_ID = 12'h000;
