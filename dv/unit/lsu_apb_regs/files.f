@@ -1,0 +1,4 @@
+rtl/cws_pkg.sv
+rtl/lsu/cws_lsu_pkg.sv
+rtl/lsu/cws_lsu_apb_regs.sv
+dv/unit/lsu_apb_regs/tb_lsu_apb_regs.sv
