@@ -278,8 +278,8 @@ module cws_lsu_shared
 
   // Bank data out
   // A bank read in A3 missed a merge that the write-back register writes
-  // now, so the register's word is taken instead. The RAM keeps its read
-  // data through that write.
+  // now, so the register's word is taken instead. The read data is used
+  // only in the cycle after its read, before that write lands.
   always_comb begin
     for (int b = 0; b < SHARED_BANKS; b++) begin
       forward[b]   = wb_valid_r[b] && (wb_row_r[b] == a4_r.row[b]);
