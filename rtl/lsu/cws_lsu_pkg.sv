@@ -184,7 +184,7 @@ package cws_lsu_pkg;
     lsu_op_t              op;
   } lsu_header_t;
 
-  // Front units: A1 and A2 records
+  // Front unit records of A1 and A2
   // A lane's word address is its byte address without the byte bits. The
   // global split reads the line and the word within the line from it, the
   // shared split the bank and the row.

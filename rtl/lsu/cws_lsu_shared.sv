@@ -1,4 +1,4 @@
-// Shared memory: split (A2), bank access (A3) and bank data out (A4)
+// Shared memory split (A2), bank access (A3) and bank data out (A4)
 //
 // In A2 every bank takes the word of the lowest remaining lane that maps to
 // it, every remaining lane on that word is served, and the other lanes

@@ -1,6 +1,6 @@
 // Two-entry skid buffer between load-store unit stages
 //
-// The buffer is the stage register itself: an entry pushed into an empty
+// The buffer is the stage register itself. An entry pushed into an empty
 // buffer is offered in the next cycle, and one entry can be pushed and
 // another popped in the same cycle. Ready comes from the registered fill
 // level, so the producer never waits on the consumer's decision of the same

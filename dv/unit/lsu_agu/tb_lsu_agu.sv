@@ -69,7 +69,7 @@ module tb_lsu_agu;
   bit        offering;
   request_t  offered;
 
-  // PMT model: busy entries and the cycle each one frees
+  // PMT model with busy entries and the cycle each one frees
   bit        entry_busy             [PMT_ENTRIES];
   int        entry_free_at          [PMT_ENTRIES];
   int        free_percent;
@@ -345,7 +345,7 @@ module tb_lsu_agu;
       reset_cycles--;
     end
 
-    // PMT: entries free some cycles after their micro-op left A1
+    // PMT entries free some cycles after their micro-op left A1
     for (int e = 0; e < PMT_ENTRIES; e++) begin
       if (entry_busy[e] && (entry_free_at[e] != 0) && (entry_free_at[e] <= cycle)) begin
         entry_busy[e] = 1'b0;

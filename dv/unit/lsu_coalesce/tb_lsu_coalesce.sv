@@ -159,7 +159,7 @@ module tb_lsu_coalesce;
   endfunction
 
   // One clock cycle
-  // We model the skid buffer's fill level: the split emits one access a
+  // We model the skid buffer's fill level. The split emits one access a
   // cycle while fewer than two accesses wait for A3, and a micro-op leaves
   // with its last access, or at once without lanes.
   task automatic step();
@@ -390,7 +390,7 @@ module tb_lsu_coalesce;
     return op;
   endfunction
 
-  // One line per micro-op, A3 always ready: one micro-op a cycle
+  // One line per micro-op with A3 always ready gives one micro-op a cycle
   task automatic rate_phase();
     int start;
     int done_before;
