@@ -1168,3 +1168,541 @@ Requests meeting on one resource
    * - A fill to a warp in the cycle in which it is flushed by a fault or an
        exit
      - The fill is dropped.
+
+Load-store unit
+---------------
+
+The load-store unit (``cws_lsu``) sits on the issue stage's LSU port. It
+takes one warp micro-op at a time with ``NUM_LANES`` lane addresses, serves
+global accesses through an L1 data cache with miss tracking and shared
+accesses from a banked scratchpad (shared memory) with bank-conflict replay,
+and returns exactly one result for every micro-op. Global lines are read from
+and written to the memory side (L2 and interconnect), which is a testbench
+model. Configuration, L1 control, error status and counters sit behind the
+unit's own APB4 slave.
+
+The unit builds and runs without the issue stage. Everything in this section
+is seen at the ports of ``cws_lsu``, with the types of ``cws_pkg`` and
+``cws_lsu_pkg``, and the RTL is not needed to verify the unit.
+
+Clock, reset and sizes
+~~~~~~~~~~~~~~~~~~~~~~
+
+The unit has one clock ``i_clk`` and one synchronous active-low reset
+``i_rst_n``, both shared with the issue stage and the memory side. The define
+that sizes the issue stage sizes the unit too.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Full size
+     - Layout (``CWS_SIZE_LAYOUT``)
+     - Proofs (``CWS_SIZE_PROOF``)
+   * - ``NUM_LANES``
+     - 32
+     - 16
+     - 4
+   * - ``WARP_W`` (warp number width)
+     - 4
+     - 3
+     - 2
+   * - ``LINE_BYTES``
+     - 128
+     - 128
+     - 16
+   * - ``L1_WAYS`` x ``L1_SETS``
+     - 4 x 64 (32 KB)
+     - 4 x 64 (32 KB)
+     - 2 x 2 (64 bytes)
+   * - ``NUM_MSHRS`` x ``MSHR_TARGETS``
+     - 16 x 4
+     - 16 x 4
+     - 2 x 2
+   * - ``PMT_ENTRIES`` (micro-ops held)
+     - 16
+     - 16
+     - 2
+   * - ``MEMQ_ENTRIES`` (memory request queue)
+     - 4
+     - 4
+     - 2
+   * - ``SHARED_BANKS`` x ``SHARED_ROWS`` (32-bit words)
+     - 32 x 256
+     - 16 x 256
+     - 4 x 4
+   * - ``SHARED_BYTES``
+     - 32,768
+     - 16,384
+     - 64
+
+Widths below are given at full size. Addresses are 32 bits.
+``LINE_OFFSET_W`` is log2 ``LINE_BYTES`` (7), ``LINE_ADDR_W`` is 32 -
+``LINE_OFFSET_W`` (25), ``MEM_ID_W`` is the larger of log2 ``NUM_MSHRS`` and
+log2 ``PMT_ENTRIES`` (4), and ``LANE_W`` is log2 ``NUM_LANES`` (5). As in the
+issue stage, the first field listed in a packed struct is the most
+significant.
+
+The top parameter ``COUNTER_W`` (``LSU_COUNTER_W``, 32 by default) sets the
+width of the event counters and of ``ERR_COUNT``, which read zero-extended.
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type or width
+     - Meaning
+   * - ``i_clk``
+     - in
+     - 1
+     - Clock
+   * - ``i_rst_n``
+     - in
+     - 1
+     - Synchronous active-low reset
+   * - ``i_req_valid``
+     - in
+     - 1
+     - A micro-op is offered (the issue stage's ``o_lsu_valid``)
+   * - ``o_req_ready``
+     - out
+     - 1
+     - The unit takes the micro-op (the issue stage's ``i_lsu_ready``)
+   * - ``i_req``
+     - in
+     - ``cws_pkg::disp_t``
+     - Dispatch header (the issue stage's ``o_lsu``)
+   * - ``i_req_operands``
+     - in
+     - ``cws_pkg::operands_t``
+     - Source 0 is the lane address base, source 1 the store data, source 2
+       is ignored (the issue stage's ``o_lsu_operands``)
+   * - ``o_result_valid``
+     - out
+     - 1
+     - A result is offered (the issue stage's ``i_lsu_result_valid``)
+   * - ``i_result_ready``
+     - in
+     - 1
+     - The result is taken (the issue stage's ``o_lsu_result_ready``)
+   * - ``o_result``
+     - out
+     - ``cws_pkg::vres_t``
+     - Result header (the issue stage's ``i_lsu_result``)
+   * - ``o_result_data``
+     - out
+     - ``cws_pkg::row_data_t``
+     - Load data, lane ``l`` in row lane ``l`` (the issue stage's
+       ``i_lsu_result_data``)
+   * - ``o_mem_req_valid``
+     - out
+     - 1
+     - A memory request is offered
+   * - ``i_mem_req_ready``
+     - in
+     - 1
+     - The memory side takes the request
+   * - ``o_mem_req``
+     - out
+     - ``mem_req_t``
+     - Line read or line write
+   * - ``i_mem_resp_valid``
+     - in
+     - 1
+     - A memory response is offered
+   * - ``o_mem_resp_ready``
+     - out
+     - 1
+     - The unit takes the response
+   * - ``i_mem_resp``
+     - in
+     - ``mem_resp_t``
+     - Read data or write acknowledge
+   * - ``o_error_valid``
+     - out
+     - 1
+     - An error event this cycle
+   * - ``o_error``
+     - out
+     - ``lsu_error_t``
+     - The error event
+   * - ``i_psel``, ``i_penable``, ``i_pwrite``
+     - in
+     - 1
+     - APB4 control
+   * - ``i_paddr``
+     - in
+     - 12
+     - APB4 byte address
+   * - ``i_pwdata``
+     - in
+     - 32
+     - APB4 write data
+   * - ``i_pstrb``
+     - in
+     - 4
+     - APB4 write strobes
+   * - ``i_pprot``
+     - in
+     - 3
+     - APB4 protection, ignored
+   * - ``o_pready``
+     - out
+     - 1
+     - APB4 ready
+   * - ``o_prdata``
+     - out
+     - 32
+     - APB4 read data
+   * - ``o_pslverr``
+     - out
+     - 1
+     - APB4 error
+
+The request and result ports have the types of the issue stage's LSU port,
+so the unit connects to ``cws_top`` signal for signal.
+
+A handshake transfers in a cycle in which valid and ready are both high. Once
+the unit raises ``o_result_valid`` or ``o_mem_req_valid`` it keeps the valid
+and the payload unchanged until the transfer. The issue stage does the same
+on the request port and the memory side on the response port. The unit's
+``o_req_ready`` and ``o_mem_resp_ready`` depend only on registered state and
+``i_rst_n``, never on another input in the same cycle. The error event has no
+ready and carries one event in every cycle in which ``o_error_valid`` is
+high.
+
+Micro-op fields
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Use in the unit
+   * - ``i_req.warp``
+     - Returned in the result and in the error event
+   * - ``i_req.opcode``
+     - Operation, from the opcode table below
+   * - ``i_req.imm``
+     - Added to every lane's address base
+   * - ``i_req.dst_en``, ``i_req.dst``
+     - Returned unchanged in the result
+   * - ``i_req.mask``
+     - Active lanes. Only these lanes access memory. Returned unchanged in
+       the result.
+   * - ``i_req.pc``
+     - Returned in the error event and ``ERR_PC``
+   * - ``i_req_operands[0][l]``
+     - Address base of lane ``l``
+   * - ``i_req_operands[1][l]``
+     - Store data of lane ``l``
+   * - ``i_req_operands[2]``
+     - Ignored
+
+Opcodes
+~~~~~~~
+
+The opcode's bits [1:0] give the access size (0 for 8 bits, 1 for 16, 2 for
+32), bit 2 asks for sign extension, bit 3 marks a store, bit 4 the shared
+space and bit 5 a bypass load (LD.CG). Only the 21 values below are valid.
+Every other value is an unknown opcode.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Opcode
+     - Value
+     - Operation
+     - Space
+     - Size
+   * - ``LSU_LD_U8``
+     - 0x00
+     - LD.U8, zero-extended load
+     - global
+     - 8
+   * - ``LSU_LD_U16``
+     - 0x01
+     - LD.U16, zero-extended load
+     - global
+     - 16
+   * - ``LSU_LD_32``
+     - 0x02
+     - LD.32
+     - global
+     - 32
+   * - ``LSU_LD_S8``
+     - 0x04
+     - LD.S8, sign-extended load
+     - global
+     - 8
+   * - ``LSU_LD_S16``
+     - 0x05
+     - LD.S16, sign-extended load
+     - global
+     - 16
+   * - ``LSU_ST_8``
+     - 0x08
+     - ST.8
+     - global
+     - 8
+   * - ``LSU_ST_16``
+     - 0x09
+     - ST.16
+     - global
+     - 16
+   * - ``LSU_ST_32``
+     - 0x0A
+     - ST.32
+     - global
+     - 32
+   * - ``LSU_LDS_U8``
+     - 0x10
+     - LD.U8
+     - shared
+     - 8
+   * - ``LSU_LDS_U16``
+     - 0x11
+     - LD.U16
+     - shared
+     - 16
+   * - ``LSU_LDS_32``
+     - 0x12
+     - LD.32
+     - shared
+     - 32
+   * - ``LSU_LDS_S8``
+     - 0x14
+     - LD.S8
+     - shared
+     - 8
+   * - ``LSU_LDS_S16``
+     - 0x15
+     - LD.S16
+     - shared
+     - 16
+   * - ``LSU_STS_8``
+     - 0x18
+     - ST.8
+     - shared
+     - 8
+   * - ``LSU_STS_16``
+     - 0x19
+     - ST.16
+     - shared
+     - 16
+   * - ``LSU_STS_32``
+     - 0x1A
+     - ST.32
+     - shared
+     - 32
+   * - ``LSU_LDCG_U8``
+     - 0x20
+     - LD.CG.U8, bypass load
+     - global
+     - 8
+   * - ``LSU_LDCG_U16``
+     - 0x21
+     - LD.CG.U16, bypass load
+     - global
+     - 16
+   * - ``LSU_LDCG_32``
+     - 0x22
+     - LD.CG.32, bypass load
+     - global
+     - 32
+   * - ``LSU_LDCG_S8``
+     - 0x24
+     - LD.CG.S8, bypass load
+     - global
+     - 8
+   * - ``LSU_LDCG_S16``
+     - 0x25
+     - LD.CG.S16, bypass load
+     - global
+     - 16
+
+Memory port types
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``mem_req_t`` field
+     - Width
+     - Meaning
+   * - ``write``
+     - 1
+     - 0 for a line read, 1 for a line write
+   * - ``id``
+     - ``MEM_ID_W``
+     - A read's MSHR number, or a write's PMT entry
+   * - ``line``
+     - ``LINE_ADDR_W``
+     - Line address, byte address bits [31:``LINE_OFFSET_W``]
+   * - ``byte_en``
+     - ``LINE_BYTES``
+     - Write: bit ``b`` enables byte ``b`` of the line. Read: ignored.
+   * - ``data``
+     - 8 x ``LINE_BYTES``
+     - Write: byte ``b`` of the line in bits [8b+7:8b]. Read: ignored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``mem_resp_t`` field
+     - Width
+     - Meaning
+   * - ``write``
+     - 1
+     - 0 for read data, 1 for a write acknowledge
+   * - ``id``
+     - ``MEM_ID_W``
+     - The id of the request answered
+   * - ``error``
+     - 1
+     - The request failed
+   * - ``data``
+     - 8 x ``LINE_BYTES``
+     - Read data, byte ``b`` of the line in bits [8b+7:8b]. Ignored for a
+       write acknowledge and for an error.
+
+Error event
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``lsu_error_t`` field
+     - Width
+     - Meaning
+   * - ``warp``
+     - ``WARP_W``
+     - Warp of the micro-op
+   * - ``pc``
+     - 32
+     - pc of the micro-op
+   * - ``cause``
+     - 3
+     - First error cause of the micro-op (``lsu_err_e``)
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Value
+     - Raised by
+   * - ``LSU_ERR_NONE``
+     - 0
+     - Never sent
+   * - ``LSU_ERR_MISALIGNED``
+     - 1
+     - A lane address that is not a multiple of the access size
+   * - ``LSU_ERR_RANGE``
+     - 2
+     - A shared lane address at or above ``SHARED_BYTES``
+   * - ``LSU_ERR_OPCODE``
+     - 3
+     - An unknown opcode
+   * - ``LSU_ERR_MEM_READ``
+     - 4
+     - A read response with its error flag set
+   * - ``LSU_ERR_MEM_WRITE``
+     - 5
+     - A write acknowledge with its error flag set
+
+LSU APB4 registers
+~~~~~~~~~~~~~~~~~~
+
+The unit's APB4 slave has its own 12-bit address space and follows the
+conventions of the issue stage's slave. It runs with zero wait states,
+``o_pready`` is 1 outside reset and 0 while ``i_rst_n`` is low, and ``PPROT``
+is ignored. ``o_pslverr`` is raised, and the access has no effect, for an
+unmapped address, an address that is not word aligned, a write to a
+read-only register, and a write with ``PSTRB`` other than ``4'b1111``. A read
+of a write-only register returns 0 without error. Fields not listed read 0
+and ignore writes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - [31:0] 0x43574C10
+   * - 0x004
+     - ``CONFIG``
+     - RW
+     - [0] ``L1_ENABLE`` (reset value 1)
+   * - 0x008
+     - ``INVALIDATE``
+     - WO
+     - [0] write 1 to invalidate the whole L1
+   * - 0x010
+     - ``ERR_STATUS``
+     - RW1C
+     - [0] ``VALID``, a first error is held. [3:1] its cause, [11:8] its
+       warp, [20:16] its lane. Writing 1 to [0] clears ``ERR_STATUS``,
+       ``ERR_PC``, ``ERR_ADDR`` and ``ERR_COUNT``.
+   * - 0x014
+     - ``ERR_PC``
+     - RO
+     - [31:0] pc of the first error
+   * - 0x018
+     - ``ERR_ADDR``
+     - RO
+     - [31:0] byte address of the first error
+   * - 0x01C
+     - ``ERR_COUNT``
+     - RO
+     - Errors after the first, saturating
+   * - 0x020
+     - ``COUNTER_CTRL``
+     - RW
+     - [0] ``ENABLE`` (reset value 1). [1] ``CLEAR``, write 1 to clear every
+       counter, reads 0.
+   * - 0x030
+     - ``UOPS``
+     - RO
+     - Micro-ops accepted
+   * - 0x034
+     - ``LINE_ACCESSES``
+     - RO
+     - Global line accesses, loads and stores
+   * - 0x038
+     - ``HITS``
+     - RO
+     - Global load line accesses that hit the L1
+   * - 0x03C
+     - ``MISSES``
+     - RO
+     - Global load line accesses that allocated an MSHR
+   * - 0x040
+     - ``MERGES``
+     - RO
+     - Global load line accesses merged into a live MSHR
+   * - 0x044
+     - ``MSHR_FULL``
+     - RO
+     - Cycles in which a load line access waited for an MSHR or a target
+   * - 0x048
+     - ``MEM_STALL``
+     - RO
+     - Cycles in which a global line access waited for room in the memory
+       request queue
+   * - 0x04C
+     - ``SHARED_REPLAY``
+     - RO
+     - Shared conflict replay cycles
+
+The warp and lane fields of ``ERR_STATUS`` hold ``WARP_W`` and ``LANE_W``
+bits, zero-extended. The counters from ``UOPS`` to ``SHARED_REPLAY`` and
+``ERR_COUNT`` are ``COUNTER_W`` bits wide. What each counter counts, and when
+the registers change, is given under Errors and Counters below.
