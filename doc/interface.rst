@@ -1706,3 +1706,506 @@ The warp and lane fields of ``ERR_STATUS`` hold ``WARP_W`` and ``LANE_W``
 bits, zero-extended. The counters from ``UOPS`` to ``SHARED_REPLAY`` and
 ``ERR_COUNT`` are ``COUNTER_W`` bits wide. What each counter counts, and when
 the registers change, is given under Errors and Counters below.
+
+Addresses and data
+~~~~~~~~~~~~~~~~~~
+
+Lane ``l``'s byte address is ``src0[l] + imm``, a 32-bit sum that wraps. Only
+the lanes of ``i_req.mask`` access memory. An access of ``s`` bytes at
+address ``a`` covers bytes ``a`` to ``a + s - 1`` and is little-endian, so
+byte ``a + i`` holds bits [8i+7:8i] of the value. A store writes the low
+``s`` bytes of ``src1[l]``. A load returns the value in lane ``l`` of the
+result row, zero-extended for LD.U8, LD.U16 and LD.32, and sign-extended from
+bit 7 or bit 15 for LD.S8 and LD.S16.
+
+A global address is a plain byte address. Its line is ``a[31:7]`` (the
+``line`` field of a memory request) and its byte within the line is
+``a[6:0]``. Because every access is aligned, no access crosses a line.
+
+Shared memory is a separate space of ``SHARED_BYTES`` bytes, so shared
+address 0x40 and global address 0x40 are different bytes. A shared address
+must be below ``SHARED_BYTES``. Word ``a[31:2]`` lives in bank
+``a[6:2]`` at row ``a[14:7]`` at full size (bank ``a[5:2]`` and row
+``a[13:6]`` at the layout size, bank ``a[3:2]`` and row ``a[5:4]`` at the
+proof size). Its contents are undefined after reset, and software writes a
+shared word before it reads it.
+
+Two active lanes of one store that write the same byte leave the byte of the
+higher-numbered lane, in both spaces. Lanes of one load that read the same
+byte all get it.
+
+A lane faults, does no access and returns 0 in its result lane in the cases
+below. When several apply to a lane, the first in the table is its cause.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Priority
+     - Lane fault
+     - Cause
+   * - 1
+     - The opcode is unknown. Every lane of the mask faults.
+     - ``LSU_ERR_OPCODE``
+   * - 2
+     - A shared address at or above ``SHARED_BYTES``
+     - ``LSU_ERR_RANGE``
+   * - 3
+     - An address that is not a multiple of the access size (2 for 16-bit
+       and 4 for 32-bit accesses)
+     - ``LSU_ERR_MISALIGNED``
+
+The other lanes of the micro-op go ahead, so a store with a faulted lane
+writes the bytes of its other lanes. For example, an LDS.32 with lane 2 at
+0x8002 at full size faults lane 2 with ``LSU_ERR_RANGE``, and an LD.32 with
+``imm`` = 0 and lane 3's base at 0x1006 faults lane 3 with
+``LSU_ERR_MISALIGNED`` while the other lanes load.
+
+Results
+~~~~~~~
+
+Every micro-op the unit takes returns exactly one result, whatever its
+opcode, mask or errors. The header echoes the dispatch: ``warp``, ``dst_en``,
+``dst`` and ``mask`` are returned unchanged, so a store dispatched with
+``dst_en`` = 1 returns ``dst_en`` = 1 too. Lane ``l`` of ``o_result_data``
+holds the loaded value for an active lane of a load that did not fault and
+whose line read did not fail. Every other lane is 0. This covers lanes
+outside the mask, faulted lanes, lanes of a failed line read, and every lane
+of a store or of an unknown opcode. A load with ``dst_en`` = 0 still reads
+memory.
+
+A micro-op completes when all its accesses are done.
+
+* A load completes when each of its lanes has its data or has faulted.
+* A global store completes when every line write of it has been
+  acknowledged by the memory side, and a shared store when its words have
+  been written.
+* A micro-op with no lane to access (an empty mask, every lane faulted or an
+  unknown opcode) completes with no access.
+
+Results are offered in the order in which micro-ops complete, which differs
+from the order of acceptance across warps and within one warp. A hit can
+return ahead of an older miss of the same warp, for example.
+
+The unit holds at most ``PMT_ENTRIES`` micro-ops, each from its acceptance
+until its result is taken. ``o_req_ready`` is low while that many are held,
+and it can also be low while the pipeline behind the port is held.
+
+Memory order
+~~~~~~~~~~~~
+
+The unit performs micro-ops in the order in which it accepts them, across
+warps and within a warp. Every load lane returns what it would return if each
+micro-op were performed whole at its acceptance, one after the other, on a
+flat global memory and a flat shared memory, as long as no other agent writes
+global memory. A store lane writes its bytes in lane order within the
+micro-op, so the higher lane wins on a common byte. This holds whatever the
+L1 holds, whether it is enabled, and in whatever order the memory side
+answers, provided the memory side keeps the per-line order of its contract.
+
+This is the rule the reference model implements, and the usual guarantees
+follow from it.
+
+* A warp's micro-ops are performed in the order received. A load right
+  behind a store of the same warp to the same address returns the stored
+  value, even before the store has completed, and a load ahead of a store
+  returns the old value, even when its result comes later.
+* Across warps, micro-ops meet in acceptance order at every address.
+* A load never returns data older than a store whose completion was returned
+  before the load was offered, because that load is accepted after the
+  store.
+
+Two exceptions apply. A failed line read returns 0 in its lanes and changes
+nothing. A failed write may or may not have changed the bytes it enabled,
+and the memory side decides which.
+
+The L1 is not kept coherent with writes made at the memory side by other
+agents. A load sees such a write for sure only when it is a bypass load
+(LD.CG) accepted after the write was performed, or when it is accepted after
+an ``INVALIDATE`` written after the write (see L1 control below). A normal
+load after an LD.CG of the same line can still hit an older copy in the L1.
+
+Global accesses and the L1
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A global micro-op is split into line accesses, one for each distinct line
+among its accessing lanes (active and not faulted), in the order of the
+lowest lane on each line. For example, an LD.32 with lane ``l`` at
+``0x1000 + 4l`` at full size touches one line, with lane ``l`` at
+``0x1000 + 8l`` it touches two, and with the same address in every lane it
+touches one.
+
+Every load line access does exactly one of the following.
+
+* It hits a valid line of the L1 and makes no request. A bypass load never
+  hits, and no load hits while the L1 is disabled.
+* It merges into a live miss (MSHR) of its line and makes no request. A
+  bypass load never merges, and no load merges into a bypass miss, a miss
+  marked stale, or a miss whose fill has already passed the lookup.
+* It allocates an MSHR and makes one read request with that MSHR's number
+  as its id. Every bypass load line access does this.
+
+Each MSHR serves up to ``MSHR_TARGETS`` line accesses (its targets), each of
+a different micro-op, of any warp. The returning read data (the fill) gives
+every target its lanes. It is installed in the L1 unless the MSHR was marked
+stale, was a bypass, got an error response, or the L1 is disabled when the
+fill passes the lookup.
+
+A store line access makes one write request with the micro-op's PMT entry
+as its id, the byte enables of every byte written on that line, and the data
+of those bytes. It invalidates the line in the L1 if it is valid there,
+whether the L1 is enabled or not, and marks every live MSHR of the line
+stale. The L1 is write-through with no allocation on a store, so a store
+never makes a read request.
+
+The unit offers memory requests in the order in which their micro-ops were
+accepted, and a micro-op's own requests in the order of its line accesses.
+Counted from a reset, or from a counter clear on an idle unit, with the
+counters enabled throughout, the requests and the counters therefore
+satisfy these relations.
+
+* Read requests equal ``MISSES``, and write requests equal the store line
+  accesses.
+* ``LINE_ACCESSES`` equals ``HITS`` + ``MISSES`` + ``MERGES`` + write
+  requests.
+
+Shared accesses
+~~~~~~~~~~~~~~~
+
+A shared micro-op is served in one or more accesses, one per cycle. In each
+access, every bank serves the word (row) of its lowest-numbered remaining
+lane, together with every other remaining lane on that bank and row. The
+remaining lanes of the bank wait for a later access. The micro-op therefore
+takes ``k`` accesses, where ``k`` is the largest number of distinct rows
+that its accessing lanes use in one bank, and none when no lane accesses
+memory.
+
+For example, 32 lanes that read one word are served in one access
+(broadcast). Lanes reading the addresses ``128 * l`` all use bank 0 in 32
+distinct rows and take 32 accesses. Lanes 0 and 2 reading 0x0 and lane 1
+reading 0x80 take two accesses, the first for lanes 0 and 2 and every other
+bank, the second for lane 1.
+
+Lanes of one store that write one word are written in the same access, with
+the higher lane's byte on a common byte. A shared store of 8 or 16 bits is a
+read-modify-write of its words, which holds the pipeline one more cycle per
+access. A following access to the same word, of any warp, sees the written
+word.
+
+Memory side
+~~~~~~~~~~~
+
+The memory side is a testbench model, and it must keep this contract.
+
+* It may hold ``i_mem_req_ready`` low in any cycle.
+* It performs the requests to one line in the order in which it takes them.
+  Requests to different lines may be performed in any order.
+* It answers every request it takes exactly once, no earlier than the cycle
+  after it took it, and in any order. A read is answered with ``write`` = 0
+  and a write with ``write`` = 1, each with the request's ``id``.
+* A read response carries the whole line. A write acknowledge means that the
+  write has been performed for every agent of the memory side.
+* It sets ``error`` on a response when the request failed. A failed read
+  returns no data.
+* It shares the unit's reset. While ``i_rst_n`` is low it takes no request
+  and offers no response, and it never answers a request taken before a
+  reset.
+
+The unit keeps these rules on ids.
+
+* A read's id is its MSHR number, from 0 to ``NUM_MSHRS`` - 1. The unit
+  never reuses it before the read's response has been taken, so at most one
+  read per id is outstanding. Two reads of one line can be outstanding under
+  different ids.
+* A write's id is its micro-op's PMT entry, from 0 to ``PMT_ENTRIES`` - 1. A
+  store micro-op makes one write per line, so several writes with one id can
+  be outstanding, and their acknowledges need not be told apart. The id is
+  reused only after every acknowledge of the earlier micro-op has been taken.
+
+The unit takes every response within a bounded time whatever its other ports
+do. With ``i_mem_req_ready`` and ``i_result_ready`` held low, every response
+offered is still taken. A response whose id and kind match no outstanding
+request breaks the contract, and the unit's behaviour is then undefined.
+
+Errors
+~~~~~~
+
+An error never stops a micro-op, which still returns exactly one result.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Unknown opcode, shared address out of range, misaligned address
+     - The lane faults as described under Addresses and data.
+   * - A read response with ``error`` set
+     - Every lane of every micro-op waiting for that read (all its MSHR
+       targets) returns 0. The line is not installed. Each of those
+       micro-ops records ``LSU_ERR_MEM_READ``.
+   * - A write acknowledge with ``error`` set
+     - The micro-op records ``LSU_ERR_MEM_WRITE``. The store completes as
+       usual, and the unit does nothing else.
+
+Each micro-op keeps one error record (cause, lane and address), written by
+its first error.
+
+* If any lane faulted, the record holds the lowest faulted lane, its cause
+  and its address. A lane fault is always first, because it is found before
+  any access.
+* Otherwise the first failed read holds the record, in the order in which
+  the unit took the responses. The lane is the micro-op's lowest lane on
+  that line and the address is the line's first byte.
+* For a failed write, the lane is the micro-op's lowest accessing lane and
+  the address is the first byte of that lane's line, which is the
+  micro-op's first line write. The acknowledge does not say which line
+  failed.
+* An unknown opcode with an empty mask is still an error, recorded with
+  lane 0 and lane 0's address.
+
+A micro-op with an error raises exactly one error event, in the cycle in
+which its result is taken. ``o_error_valid`` is then high for that one
+cycle, and ``o_error`` holds the micro-op's warp, pc and recorded cause.
+``o_error`` has no meaning while ``o_error_valid`` is low.
+Because one result is taken per cycle at most, error events never meet, and
+a micro-op with errors in several lanes or lines still raises one event.
+The issue stage has no input for LSU errors, so the integrator decides what
+an error does to the warp.
+
+The error registers record events. An event in cycle ``E`` shows in the
+registers from cycle ``E + 1``. If ``ERR_STATUS.VALID`` is 0, the event
+becomes the first error, and ``ERR_STATUS`` (cause, warp, lane),
+``ERR_PC`` and ``ERR_ADDR`` take the micro-op's record while ``ERR_COUNT``
+stays 0. Otherwise only ``ERR_COUNT`` rises by one, and it stays at
+2^``COUNTER_W`` - 1 once there. Writing 1 to ``ERR_STATUS[0]`` clears all
+four registers to 0 from the cycle after the access phase. An event in the
+cycle of that access phase becomes the first error of the new record.
+
+L1 control
+~~~~~~~~~~
+
+A write to ``CONFIG`` or ``INVALIDATE`` takes effect in the cycle after its
+access phase. Micro-ops accepted in or before the access-phase cycle can
+see the L1 either way, and micro-ops accepted later see the new state.
+
+Writing 1 to ``INVALIDATE[0]`` clears every valid bit of the L1 and marks
+every live MSHR stale, so that no later load merges into it and its data is
+not installed. The MSHR's own targets still get its data. Every load
+accepted after the access-phase cycle therefore returns data that the memory
+side read after that cycle. A fill that would be installed in the cycle of
+the invalidate is not left valid.
+
+Writing 0 to ``CONFIG.L1_ENABLE`` disables the L1. From then on no load
+hits and no line is installed, while loads still merge into live MSHRs and
+allocate new ones. The lines already held stay valid, stores keep
+invalidating them, and they hit again once the L1 is enabled. Because a load
+can merge into a miss made before the disable, disabling alone does not
+make loads see writes of other agents. ``INVALIDATE`` does. A fill whose
+line is already valid in the L1 (after a disable and enable) replaces that
+copy, so a line is never held twice.
+
+The L1 is enabled and empty after reset.
+
+Counters
+~~~~~~~~
+
+While ``COUNTER_CTRL.ENABLE`` is 1 every counter counts the events below,
+and while it is 0 every counter holds. Writing 1 to ``COUNTER_CTRL[1]``
+clears every counter. A clear takes effect in the cycle of its access
+phase, so the counters read 0 from the next cycle and events in that cycle
+are not counted. A change of ``ENABLE`` takes effect from the cycle after
+the access phase. The counters wrap from all ones to 0. ``ERR_COUNT`` is not
+an event counter, and ``COUNTER_CTRL`` does not affect it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter
+     - Adds one for
+   * - ``UOPS``
+     - Every micro-op accepted, in its accept cycle, whatever its opcode,
+       mask or errors
+   * - ``LINE_ACCESSES``
+     - Every global line access, load (bypass included) or store, once, when
+       it passes the L1 lookup
+   * - ``HITS``
+     - Every global load line access that hits the L1
+   * - ``MISSES``
+     - Every global load line access that allocates an MSHR, bypass loads
+       included
+   * - ``MERGES``
+     - Every global load line access that merges into a live MSHR
+   * - ``MSHR_FULL``
+     - Every cycle in which a load line access waits at the L1 lookup for
+       an MSHR, either because the live MSHR of its line has no free target
+       or because it needs a new MSHR and none is free
+   * - ``MEM_STALL``
+     - Every cycle in which a global line access waits at the L1 lookup for
+       room in the memory request queue, and not for an MSHR
+   * - ``SHARED_REPLAY``
+     - Every shared access after the first of its micro-op, so a micro-op
+       with ``k`` accesses adds ``k`` - 1
+
+Each cycle adds at most one to ``MSHR_FULL`` and ``MEM_STALL`` together. A
+cycle in which an access waits only because a fill takes its slot at the
+lookup counts in neither. Once every result has been taken, the counters
+include every access of every micro-op accepted before. ``UOPS``,
+``LINE_ACCESSES`` and ``SHARED_REPLAY`` follow from the micro-ops alone.
+``HITS``, ``MISSES`` and ``MERGES`` also depend on what the L1 holds and on
+when responses come, and ``MSHR_FULL`` and ``MEM_STALL`` on timing.
+
+LSU reset
+~~~~~~~~~
+
+The unit has one clock domain, shared with the issue stage and the memory
+side, and one reset, which all three must share. The unit is never reset
+alone, because the issue stage would wait for ever for the results that the
+reset drops.
+
+While ``i_rst_n`` is low, ``o_req_ready``, ``o_mem_resp_ready`` and
+``o_pready`` are low and ``o_error_valid`` is low. ``o_result_valid`` and
+``o_mem_req_valid`` are low from the first clock edge in reset. The issue
+stage holds ``i_result_ready`` low and the memory side holds
+``i_mem_req_ready`` low during reset, so no transfer happens on any port. A
+reset can come in any cycle, in the middle of traffic included.
+
+A reset drops every micro-op, access, miss, fill and result in flight, and
+no result is ever returned for a micro-op accepted before it. Every L1 line
+becomes invalid and every MSHR and PMT entry free. ``CONFIG.L1_ENABLE`` and
+``COUNTER_CTRL.ENABLE`` return to 1, and the error registers and counters to
+0. The contents of the L1 data array and of shared memory are undefined. A
+write that the memory side took before the reset may or may not have been
+performed.
+
+In the first cycle after reset, ``o_req_ready``, ``o_mem_resp_ready`` and
+``o_pready`` are high. A micro-op offered in that cycle is taken, and an APB
+access is accepted.
+
+Rates and latency
+~~~~~~~~~~~~~~~~~
+
+The tests measure these figures at full size with ``i_result_ready`` and
+``i_mem_req_ready`` held high. An idle unit holds no micro-op.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Target
+   * - Global LD.32 micro-ops whose lanes lie in one line held in the L1,
+       offered back to back
+     - One micro-op per cycle sustained. ``o_req_ready`` stays high and the
+       results come one per cycle.
+   * - Shared loads, and shared ST.32, with at most one row per bank,
+       offered back to back
+     - One micro-op per cycle sustained
+   * - A global micro-op touching ``n`` lines, or a shared micro-op with
+       ``k`` accesses, offered back to back
+     - One micro-op every ``n`` or ``k`` cycles
+   * - A global load touching one line held in the L1, accepted in cycle
+       ``t`` into an idle unit
+     - ``o_result_valid`` in cycle ``t + 7`` at the latest
+   * - Line reads outstanding
+     - With the memory side holding every response, ``NUM_MSHRS`` (16)
+       read requests are offered before any response. A
+       micro-op touching 17 distinct lines makes 16 reads and waits, counting
+       ``MSHR_FULL``.
+   * - Load micro-ops merged into one line read
+     - ``MSHR_TARGETS`` (4). Four load micro-ops to one line make one read,
+       and a fifth waits until that read's fill has passed, counting
+       ``MSHR_FULL``.
+   * - Memory requests
+     - One per cycle. A store micro-op touching ``n`` lines offers its ``n``
+       writes in ``n`` consecutive cycles.
+
+Protocol decisions
+~~~~~~~~~~~~~~~~~~
+
+The table gives the outcome wherever requests meet on one address or
+resource, or says that the order is free. Every outcome keeps the memory
+order rule above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - Two lanes of one store on one byte
+     - The higher-numbered lane's byte is written, in both spaces. Lanes of
+       one store on one line go in one write request with their byte
+       enables merged.
+   * - Two lanes of one load on one byte
+     - Both lanes get the byte. In shared memory they are served in the same
+       access (broadcast).
+   * - A store and a load of one warp to one address, back to back
+     - Performed in acceptance order. The load returns the stored value if
+       it came second and the old value if it came first, whatever order
+       the results come back in.
+   * - Two warps on one line
+     - Performed in acceptance order. Loads merge into one MSHR, up to
+       ``MSHR_TARGETS`` micro-ops, and a further load waits until the read
+       fill has passed and then hits or reads again.
+   * - A store and a read in flight on one line
+     - The store marks the read's MSHR stale. The fill answers only the
+       loads accepted before the store and is not installed. Loads accepted
+       after the store read the line again, and the memory side performs
+       that read after the store's write.
+   * - A store on a line whose fill passes the lookup first
+     - The line is installed, if it may be, and the store then invalidates
+       it.
+   * - A load arriving as its line's fill passes
+     - Free. The load merges if it reaches the lookup first. Otherwise it
+       hits the installed line, or allocates a new MSHR when the fill was
+       not installed. An MSHR takes no merge once its fill has passed, and
+       its number stays reserved until its last target has its data.
+   * - A bypass load and a load of the same line
+     - The bypass load has its own MSHR and read, which no load merges into
+       and whose data is not installed. The other load hits, merges or
+       misses as usual.
+   * - Two reads of one line outstanding (a stale or bypass MSHR and a new
+       one)
+     - Allowed. The memory side answers each by its own id, and only a fill
+       that may be installed is installed.
+   * - A read response with error and merged loads
+     - Every target micro-op gets 0 in its lanes of that line and records
+       ``LSU_ERR_MEM_READ`` unless it has an earlier error. Each raises its
+       own event when its result is taken.
+   * - A lane fault found in one micro-op and a failed read of another in
+       one cycle
+     - Each is kept in its own micro-op's record, and each micro-op raises
+       its event when its result is taken, in different cycles.
+   * - A micro-op with two failed lines, or a lane fault and a failed line
+     - One event. The record holds the lane fault if any, otherwise the
+       failed read taken first.
+   * - ``INVALIDATE`` in mid-traffic
+     - Micro-ops accepted in or before the access-phase cycle may still hit
+       or merge. Later loads see only data read after that cycle. Fills in
+       flight still answer their own targets and are not installed.
+   * - ``CONFIG.L1_ENABLE`` cleared in mid-traffic
+     - Micro-ops accepted in or before the access-phase cycle may still hit.
+       Later loads never hit, and no fill is installed while the L1 is
+       disabled. Loads may still merge into MSHRs made before.
+   * - ``INVALIDATE`` and an install in one cycle
+     - The line is not valid afterwards.
+   * - A fill of a line already valid in the L1
+     - The fill replaces that copy. This happens only when the L1 was
+       disabled while the load missed.
+   * - A shared micro-op with lanes on different rows of one bank
+     - A conflict, served in ``k`` accesses as described under Shared
+       accesses. Broadcast lanes are served together.
+   * - Sub-word shared stores to one word in one micro-op
+     - Written in one access, the higher lane's byte on a common byte.
+   * - Sub-word shared stores to one word in back-to-back micro-ops, of one
+       warp or two
+     - Performed in acceptance order, and each keeps the bytes of the other.
+       A word load right behind them returns both.
+   * - An error event and an ``ERR_STATUS`` clear in one cycle
+     - The event becomes the first error of the new record.
+   * - A counter event and a counter clear in one cycle
+     - The event is not counted.
+   * - A write to ``CONFIG`` or ``INVALIDATE`` and micro-ops in flight
+     - As in the two ``INVALIDATE`` and ``L1_ENABLE`` rows. Which of the
+       micro-ops accepted up to the access phase see the change is free.
+   * - A memory response offered in a reset cycle
+     - Not taken. The memory side must not offer it.
+   * - A micro-op offered in the first cycle after reset
+     - Taken.
