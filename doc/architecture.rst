@@ -550,3 +550,249 @@ Budgets
    * - Writeback slots
      - ALU and FMA bookings can collide in mixed code. Dispatch then takes
        another ready collector. Neither performance target mixes the two.
+
+Load-store unit
+---------------
+
+The load-store unit (``cws_lsu``) is the first companion block of the issue
+stage and plugs onto its LSU port. It takes one warp micro-op at a time,
+splits a global micro-op into line accesses against a 32 KB L1 with miss
+tracking and a shared micro-op into conflict-free bank accesses, and returns
+one result per micro-op. Behind it sits the memory side (L2 and
+interconnect), which the testbench models. The unit has its own file list
+(``rtl/cws_lsu.f``) with only the common package, the RAM wrapper and its own
+units, so it is built, tested and laid out without the issue stage. What is
+seen at its ports is in the Load-store unit section of the interface
+specification.
+
+LSU units
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Module
+     - Job
+   * - ``cws_lsu_pkg``
+     - Sizes, opcodes and their decode, error causes, the memory port and
+       error event structs, the internal records passed between stages and
+       the register map.
+   * - ``cws_lsu_agu``
+     - The accept register, PMT allocation, the per-lane address add, the
+       opcode, range and alignment checks, line and bank decode, and store
+       byte placement.
+   * - ``cws_lsu_coalesce``
+     - The global split. Each cycle it takes the lowest remaining lane,
+       matches every remaining lane on the same line and emits one line
+       access.
+   * - ``cws_lsu_shared``
+     - The shared split, the banks and the sub-word store
+       read-modify-write.
+   * - ``cws_lsu_l1``
+     - Tags, valid bits, pseudo-LRU, the MSHR file with targets and stale
+       flags, the fill buffer, the data array, and store write-through with
+       invalidate on hit.
+   * - ``cws_lsu_memq``
+     - The memory request queue, which holds reads and writes in one order,
+       and the response decode into fills and write acknowledges.
+   * - ``cws_lsu_pmt``
+     - The pending micro-op table: headers, per-lane pending bits, lane
+       offsets, load data, write-acknowledge counts, error records, the
+       completion FIFO and the result port.
+   * - ``cws_lsu_apb_regs``
+     - The APB4 registers: configuration, L1 invalidate, error status and
+       counters.
+   * - ``cws_lsu``
+     - Wiring and the stall network.
+
+LSU pipeline
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Stage
+     - Work
+   * - A0
+     - Accept when a PMT entry is free and the port's skid buffer has room.
+       The header goes into the PMT and the operands on to A1.
+   * - A1
+     - Address add, the checks, the per-lane line number or bank and row,
+       and store data placed at its byte position. The lane offsets and the
+       first lane fault go into the PMT.
+   * - A2
+     - The split emits one access per cycle, a line for global micro-ops and
+       a conflict-free set of lanes for shared ones, and holds the micro-op
+       until its last access leaves. A micro-op with no accessing lane
+       emits none.
+   * - A3
+     - Global load: tag and MSHR lookup, then hit, merge into the live MSHR
+       of the line, allocate an MSHR and queue a read, or wait. A bypass
+       load always allocates its own MSHR, marked stale. Global store: queue
+       one write, invalidate the line on a hit, mark every MSHR of the line
+       stale. Shared: bank read or write.
+   * - A4
+     - L1 data read of the hit row or the fill's data write. Shared bank
+       data out.
+   * - A5
+     - Extract. Each lane takes its word or sub-word from the line or its
+       bank, extends it and writes it into its PMT lane, clearing its
+       pending bit.
+
+A hit load accepted into an idle unit passes A0 to A5 in six cycles and is
+offered on the result port by the seventh.
+
+Accesses pass A3 in acceptance order, and misses and store writes enter the
+memory queue in that order, so the memory side sees one order per line for
+every warp. This one in-order pipeline is what gives the specification's
+memory order. A load behind a store to the same line misses, because the
+store invalidated the line, or merges into an MSHR allocated after the
+store, because a stale MSHR takes no merge and installs nothing. A fill
+already in flight when a store passes therefore answers only older loads.
+
+LSU stall network
+~~~~~~~~~~~~~~~~~
+
+The request port's ready and every stage enable come from registered fill
+levels. Deciding them from A2's remaining-lane loop and A3's hit and MSHR
+decision in the same cycle would leave the issue stage no time to use
+ready. Two-entry skid buffers therefore sit at the port and between A2 and
+A3. They pass straight through when empty, so they cost no latency, and
+their second entry catches the access that was already on its way when the
+stage behind it stopped.
+
+A3 is the only stage that waits on a resource. A load access waits for an
+MSHR or a target, a miss or a store waits for room in the memory queue, any
+access waits while a fill takes the A3 slot, and a shared access
+waits one cycle behind a sub-word store's bank write. A4 and A5 never stall,
+and the PMT always takes A5's writes. The result port reaches the request
+port only through the PMT, whose entries stay allocated until their results
+are taken.
+
+A fill waits in a two-entry fill buffer and takes the A3 slot ahead of the
+next access, also while that access is waiting. Response ready depends only
+on the fill buffer, which never waits on the request queue or the result
+port, so the memory side is never blocked by its own backpressure.
+
+L1 and miss handling
+~~~~~~~~~~~~~~~~~~~~
+
+Tags, valid bits and pseudo-LRU state are in flops. The data array holds one
+line per row (row = set x 4 + way), read at A4 for a hit and written at A4
+for a fill. A fill uses A3 in the cycle before, so the two never meet on the
+single-port array.
+
+Each MSHR holds its line, up to ``MSHR_TARGETS`` targets (a PMT entry and
+the lanes it waits for), and flags for stale, bypass and filled. A load at
+A3 merges only into a live MSHR of its line that is neither stale, bypass
+nor filled. When the MSHR's fill takes A3 it is marked filled and takes no
+more merges, so a later load hits the installed line or allocates a new
+MSHR. The fill writes the tag and data row unless the MSHR is stale, a
+bypass or an error, or the L1 is disabled. Its targets then pass A5 one per
+cycle, each extracting the lanes its PMT entry recorded, since the lane
+offsets, sizes and signs sit in the PMT. The MSHR number stays reserved
+until its last target has left A5 and frees only then.
+
+We pick the victim way from the invalid ways of the set first and use
+pseudo-LRU only when all are valid. A fill whose line is already valid in
+its set replaces that way. This can happen only after the L1 was disabled
+and enabled again while the line was valid, because a disabled L1 lets a
+load miss on a valid line. Without it the set would hold the line twice,
+and a later store would invalidate only one copy.
+
+An APB invalidate clears every valid bit and marks every live MSHR stale in
+one cycle. An install in that cycle is dropped. With the L1 disabled every
+load misses and no fill installs, while merges into live MSHRs continue.
+Stores invalidate on a hit and mark MSHRs stale whether the L1 is enabled
+or not, so lines kept through a disable stay correct.
+
+Pending micro-op table
+~~~~~~~~~~~~~~~~~~~~~~
+
+Each micro-op owns one PMT entry from A0 until its result is taken. The
+entry holds the header (warp, pc, destination, mask, decoded opcode), a
+pending bit, line or bank offset and size for each lane, the load data row,
+the count of write acknowledges outstanding and the error record. A store's
+entry counts one write for each line access that leaves A3 and one down for
+each acknowledge.
+
+An entry completes when its micro-op has left A2, no lane is pending and no
+write acknowledge is outstanding. It then enters the completion FIFO, and the
+result port returns completions in that order. The error event is raised
+from the entry's record in the cycle its result is taken, and the entry
+frees at the same time. The PMT keeps the first error of its micro-op only,
+so several errors of one micro-op raise one event.
+
+The PMT's load data (16 entries of ``NUM_LANES`` x 32 bits) is written one
+lane group at a time with per-lane write enables, so it is in flops rather
+than a RAM.
+
+Shared memory
+~~~~~~~~~~~~~
+
+Shared memory has one bank per lane, each 256 words of 32 bits. The split
+takes, for each bank, the word of the first remaining lane and serves every
+lane on that word, while the others replay in the next cycle. A broadcast
+costs nothing and a ``k``-way conflict costs ``k`` cycles of A2.
+
+A sub-word store reads its word at A3, merges its bytes into a one-entry
+write-back register, and holds A3 for one cycle while the register writes
+the bank. An access to that bank and row in the meantime takes its data
+from the register. Without the register, two back-to-back byte stores to
+one word would both read the old word, and the second write would drop the
+first byte.
+
+LSU RAMs
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Rows x bits
+     - Full size
+     - Layout size
+   * - L1 data, row ``set x 4 + way``
+     - 256 x 1,024
+     - Four ``fakeram7_256x256`` side by side, each a quarter of the line
+     - As full size
+   * - Shared memory, one per bank
+     - 256 x 32
+     - 32 ``fakeram7_256x32``
+     - 16 ``fakeram7_256x32``
+
+At the proof size both arrays are below the wrapper's macro threshold and
+become flops. Tags, valid bits, replacement state, MSHRs, the PMT and the
+memory queue are flops at every size. The L1 data array is not reset, and a
+row is read only through a valid tag. Shared memory is not reset either,
+and its contents are undefined after reset.
+
+LSU budgets
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Budget
+   * - Clock
+     - 2.5 ns. The long paths are A1's add and checks, A2's lowest-lane
+       pick with the line compare over all lanes and the remaining-mask
+       update (a loop that must close in one cycle), A3's four tag compares
+       and 16-entry MSHR match, and A5's line-to-lane select.
+   * - Flops at full size
+     - About 46 k. PMT data 16 k, PMT lane offsets, sizes, pending bits,
+       headers and acknowledge counts about 5.5 k, memory queue 4.7 k, MSHRs
+       about 3 k, tags about 5 k, pipeline and skid registers about 12 k.
+   * - Macros
+     - Four for the L1 data and one per shared bank.
+   * - Memory port
+     - One request per cycle, 128 bytes wide.
+   * - Throughput
+     - One micro-op per cycle for all-hit 32-bit global loads on one line
+       each, and for conflict-free shared loads and 32-bit shared stores.
+   * - Misses
+     - 16 lines outstanding, with up to four micro-ops merged on each.

@@ -1844,6 +1844,12 @@ Every load line access does exactly one of the following.
 * It allocates an MSHR and makes one read request with that MSHR's number
   as its id. Every bypass load line access does this.
 
+The L1 holds ``L1_WAYS`` lines of each set, a line's set being its line
+address modulo ``L1_SETS`` (``a[12:7]`` at full size). An installed fill
+takes a free way of its set if there is one and otherwise replaces a line
+chosen by pseudo-LRU, so up to ``L1_WAYS`` lines of one set stay in the L1
+together. Which line pseudo-LRU replaces is free.
+
 Each MSHR serves up to ``MSHR_TARGETS`` line accesses (its targets), each of
 a different micro-op, of any warp. The returning read data (the fill) gives
 every target its lanes. It is installed in the L1 unless the MSHR was marked
