@@ -277,3 +277,72 @@ not tested has no test of its own.
      - In the barrier build an EXIT is dispatched only after the warp's LSU
        micro-ops have returned, as a BAR is.
      - ``barrier_exit_completes_arrival_store``
+
+Load-store unit
+---------------
+
+A reviewer who had no part in the load-store unit's architecture worked
+cases through it before its design started. Each finding below was checked
+against the architecture, which was fixed as the table says. The rows are
+numbered apart from the issue stage's.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 32 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - L1
+     - A load merges into an MSHR whose fill has already passed A3, and is
+       lost. With the L1 disabled, or for a bypass or error fill, the fill
+       of MSHR 3 passes A3 and installs nothing. A load to the same line
+       then misses and merges into MSHR 3, which frees after its first
+       target, so the new target is never served and the micro-op never
+       returns.
+     - high
+     - From the cycle its fill takes A3 the MSHR takes no merge, and its
+       number stays reserved until its last target has left A5.
+     - ``lsu_merge_after_fill``, with the L1 disabled, a bypass load and an
+       error fill, each followed by a load to the same line that reaches
+       A3 one and two cycles after the fill, and the MSHR proof of
+       ``make formal`` (every target served exactly once)
+   * - L2
+     - Sub-word shared stores lose bytes. ST.8 to byte 0 and ST.8 to byte 1
+       of one word in back-to-back cycles both read the old word, and the
+       second write drops the first byte. An LD.32 right behind them reads
+       the old word.
+     - high
+     - A one-entry write-back register on the bank path. A3 holds for one
+       cycle while it writes the bank, and an access to that row in the
+       meantime takes its data.
+     - ``lsu_shared_subword_stores``, with back-to-back sub-word stores to
+       every byte of one word from one warp and from two, each followed at
+       once by a word load
+   * - L3
+     - The request port's ready and the A1 and A2 enables waited on A2's
+       remaining-lane loop and A3's hit and MSHR decision in the same
+       cycle, about 2.0 ns after the clock edge, which leaves the issue
+       stage no time to use ready.
+     - medium
+     - Two-entry skid buffers at the port and between A2 and A3, with ready
+       and every stage enable taken from registered fill levels.
+     - ``make synth`` timing of the port and the A2 and A3 paths of the
+       load-store unit, and ``lsu_perf_rate``
+   * - L4
+     - Error events can meet. A misaligned micro-op at A1 and an error fill
+       at A5 raise events in one cycle on a port with no ready, and a
+       micro-op with two failed lines raises two.
+     - low
+     - Each PMT entry keeps an error flag and its first cause, and the event
+       is raised once per micro-op, when its result is taken.
+     - ``lsu_error_events``, with a misaligned micro-op and an error fill in
+       one cycle and a micro-op with two failed lines
+   * - L5
+     - The flop budget left out the PMT's lane offsets, sizes, pending
+       bits, headers and acknowledge counts.
+     - low
+     - The budget is raised to about 46 k flops at full size.
+     - ``make synth`` cell and flop counts of the load-store unit
