@@ -1718,9 +1718,11 @@ byte ``a + i`` holds bits [8i+7:8i] of the value. A store writes the low
 result row, zero-extended for LD.U8, LD.U16 and LD.32, and sign-extended from
 bit 7 or bit 15 for LD.S8 and LD.S16.
 
-A global address is a plain byte address. Its line is ``a[31:7]`` (the
-``line`` field of a memory request) and its byte within the line is
-``a[6:0]``. Because every access is aligned, no access crosses a line.
+A global address is a plain byte address. Its line is
+``a[31:LINE_OFFSET_W]`` (the ``line`` field of a memory request) and its byte
+within the line is the rest, so at full size the line is ``a[31:7]`` and the
+byte ``a[6:0]``, and at the proof size ``a[31:4]`` and ``a[3:0]``. Because
+every access is aligned, no access crosses a line.
 
 Shared memory is a separate space of ``SHARED_BYTES`` bytes, so shared
 address 0x40 and global address 0x40 are different bytes. A shared address
@@ -1981,8 +1983,8 @@ The error registers record events. An event in cycle ``E`` shows in the
 registers from cycle ``E + 1``. If ``ERR_STATUS.VALID`` is 0, the event
 becomes the first error, and ``ERR_STATUS`` (cause, warp, lane),
 ``ERR_PC`` and ``ERR_ADDR`` take the micro-op's record while ``ERR_COUNT``
-stays 0. Otherwise only ``ERR_COUNT`` rises by one, and it stays at
-2^``COUNTER_W`` - 1 once there. Writing 1 to ``ERR_STATUS[0]`` clears all
+stays 0. Otherwise only ``ERR_COUNT`` rises by one, and it stays at all
+ones once there. Writing 1 to ``ERR_STATUS[0]`` clears all
 four registers to 0 from the cycle after the access phase. An event in the
 cycle of that access phase becomes the first error of the new record.
 
