@@ -1368,7 +1368,7 @@ so the unit connects to ``cws_top`` signal for signal.
 
 A handshake transfers in a cycle in which valid and ready are both high. Once
 the unit raises ``o_result_valid`` or ``o_mem_req_valid`` it keeps the valid
-and the payload unchanged until the transfer. The issue stage does the same
+and the payload unchanged until the transfer or a reset. The issue stage does the same
 on the request port and the memory side on the response port. The unit's
 ``o_req_ready`` and ``o_mem_resp_ready`` depend only on registered state and
 ``i_rst_n``, never on another input in the same cycle. The error event has no
