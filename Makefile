@@ -60,6 +60,7 @@ include mutants/proof_strength.mk
 include coverage/coverage.mk
 include tools/gate.mk
 include tools/pnr.mk
+include model/model.mk
 
 .PHONY: ci lint elab test check-tools
 

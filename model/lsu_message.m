@@ -589,7 +589,7 @@ invariant "one MSHR open to merges per line"
     end
   end;
 
-invariant "every pending lane held by exactly one MSHR target"
+invariant "every pending lane held by an MSHR target"
   forall e : entry_t do
     forall w : word_t do
       (pmt[e].state = P_WAIT & pmt[e].pending[w]) ->
