@@ -2217,3 +2217,28 @@ order rule above.
      - Not taken. The memory side must not offer it.
    * - A micro-op offered in the first cycle after reset
      - Taken.
+
+The miss-handling rules above were settled with two Murphi models, which
+``make model`` runs (see ``model/README.rst`` for their sizes and what they
+leave out). Three rules of the first plan failed there and were changed.
+
+* A store with the L1 disabled once left a valid line in place, so a load
+  hit old data after the L1 was enabled again. A store now invalidates a
+  valid line of its address whatever ``L1_ENABLE`` holds.
+* A store waiting between the split and the lookup had no pending lane and
+  no write outstanding yet, so it could complete before its write was
+  queued. A micro-op now completes only after its last access has passed
+  the lookup (or when it has none), with no lane pending and no write
+  acknowledge outstanding.
+* An install and an ``INVALIDATE`` in the same cycle left the line valid
+  with data read before the invalidate. The invalidate now wins.
+
+The models also fixed these choices. A load that finds its line's open MSHR
+with every target taken waits at the lookup and is counted in
+``MSHR_FULL``. It never opens a second MSHR for the line. An MSHR takes
+merges until its fill passes the lookup, also while the fill waits in the
+fill buffer, and a fill's targets take their data from the fill itself. A
+write acknowledge with an error keeps its place in the line's order, and the
+unit only records it. A response whose id has nothing outstanding is outside
+the memory side's contract. Each failing case of the models is a directed
+test of the unit's testbench, listed in ``model/findings.rst``.
