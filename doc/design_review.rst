@@ -346,3 +346,31 @@ numbered apart from the issue stage's.
      - low
      - The budget is raised to about 46 k flops at full size.
      - ``make synth`` cell and flop counts of the load-store unit
+   * - L6
+     - Found by the protocol models. A store with the L1 disabled sees no
+       hit and leaves its line valid. Once the L1 is enabled again, a load
+       hits the data from before the store.
+     - high
+     - A store invalidates a valid line of its address whatever
+       ``L1_ENABLE`` holds. Only a load's hit depends on the enable.
+     - ``make model`` (message model), and the store-with-L1-disabled test
+       of the unit's testbench
+   * - L7
+     - Found by the protocol models. A store held in the A2/A3 skid buffer
+       has left A2 with no pending lane and no write outstanding, so it
+       completes and returns its result before its write is queued.
+     - high
+     - A PMT entry completes only once its last access has passed A3 (or it
+       has none), no lane is pending and no write acknowledge is
+       outstanding.
+     - ``make model`` (both models), and the store-completion test of the
+       unit's testbench
+   * - L8
+     - Found by the pipeline model. A fill installs its line in the cycle
+       of an APB invalidate, and the line stays valid with data read before
+       the invalidate.
+     - high
+     - In the cycle of an invalidate every valid bit is cleared and a fill
+       at A3 installs nothing.
+     - ``make model`` (pipeline model), and the invalidate sweep around a
+       fill of the unit's testbench
