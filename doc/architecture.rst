@@ -74,8 +74,9 @@ Units
      - Warp states, launch checks, register allocation, CTA records and the
        CTA barrier, drain after exit and fault, and the event channel.
    * - ``cws_scheduler``
-     - Registered eligibility, the greedy-then-oldest and loose round-robin
-       pick, collector choice, issue faults and the stall cause.
+     - Registered eligibility, the per-warp SFU and LSU counts of the
+       outstanding limit, the greedy-then-oldest and loose round-robin pick,
+       collector choice, issue faults and the stall cause.
    * - ``cws_scoreboard``
      - Eight entries per warp with a pending-write flag and a pending-read
        count.
@@ -170,6 +171,17 @@ Greedy-then-oldest keeps the last issuing warp while it stays eligible and
 otherwise takes the eldest warp by launch order. Loose round-robin takes the
 first eligible warp after the last issuer. The policy register is read by
 every pick, so a write takes effect from the next pick.
+
+Each warp also has a six-bit count of its SFU micro-ops and one of its LSU
+micro-ops, raised at issue and lowered when the result leaves the writeback
+queue. A head for a unit whose count is 63 is not eligible, so it waits in
+its buffer and never takes a collector. For the warp that issues now the
+check applies to the second entry and adds the head when both are for the
+same unit, so a count of 62 holds that second entry as well. Only the
+registered counts are compared. A result that leaves the queue in the
+current cycle is seen by the next cycle's check, which keeps the queue's pop
+off the eligibility path and costs a freed warp one cycle. A held head shows
+as a scoreboard stall.
 
 A head with a fault flag never issues. The scheduler reports it to the warp
 table, which flushes the warp's buffer and drains the warp.
@@ -277,12 +289,14 @@ warp is in a collector, and a BAR also waits until every LSU micro-op of its
 warp has returned its completion, so another warp released by the barrier
 cannot read memory ahead of this warp's stores.
 
-Dispatch holds a warp's next SFU or LSU micro-op in its collector while 63
-of that unit are outstanding, counted per warp from the pick until the result
-leaves the writeback queue. The SFU count is the only bound on SFU micro-ops
-without a destination, which take no scoreboard entry, and it keeps the
-in-flight count in writeback from overflowing when an SFU holds its
-completions.
+Dispatch keeps its own count of each warp's SFU and LSU micro-ops from the
+pick until the result leaves the writeback queue, and holds a micro-op in its
+collector while 63 of that unit are outstanding. The issue counts include the
+collectors, so this hold never takes effect. We keep it as a second guard,
+because SFU micro-ops without a destination take no scoreboard entry and the
+limit is their only bound, and the in-flight count in writeback relies on it.
+An assertion in dispatch checks that a warp's micro-ops of one unit in
+collectors, plus those it counts, stay at or below 63.
 
 The ALU and FMA port registers pulse valid for one cycle and have no ready.
 The SFU and LSU port registers hold the micro-op until the unit takes it.

@@ -419,27 +419,60 @@ Execution units must share the block's reset and must never return a result
 for a dispatch made before a reset, because the block cannot tell such a
 result from a new one.
 
-A warp can have at most 63 SFU micro-ops and at most 63 LSU micro-ops
-outstanding, counted from the first cycle in which the dispatch is offered on
-the port until the block has taken its result. When a warp has 63 of one unit
-outstanding, its next micro-op for that unit waits in its collector, while
-the micro-ops of other warps and for other units dispatch as usual. At every
-cycle, therefore, the number of one warp's dispatches offered on the SFU
-port, less the number of that warp's SFU results taken, is at most 63, and
-the same holds for the LSU. A taken result still counts while it waits in
-the block's result queue, so a held micro-op is offered three cycles after
-the result that frees it is taken, or later when the queue is busy.
+Outstanding limit
+~~~~~~~~~~~~~~~~~
+
+A warp can have at most 63 SFU micro-ops and at most 63 LSU micro-ops in the
+block. Each unit has its own count per warp, and every micro-op of the unit
+is counted, with a destination or without. A micro-op counts from the cycle
+after its issue cycle up to and including the cycle in which its result or
+completion leaves the block's result queue. A result taken in cycle T leaves
+the queue in T + 1 at the earliest. A completion without a destination
+leaves in T + 1 when no older result waits in the queue, and a result with a
+destination waits further for a cycle with no ALU or FMA write and a free
+write-buffer entry in its bank.
+
+The limit holds the micro-op at issue, so it waits in its warp's buffer and
+takes no collector. A warp's SFU micro-op can issue in cycle t + 1 only if
+the warp's SFU count in cycle t, plus one when the warp issues an SFU
+micro-op in cycle t, is below 63, and the same holds for the LSU. A warp
+whose head is held shows cause 3 (scoreboard) in the stall counters. The
+micro-ops of other warps, and the warp's own micro-ops ahead of the held
+one, issue and dispatch as usual. Because a warp issues in program order,
+nothing behind the held micro-op issues either.
+
+As a result, the following bounds hold at every cycle, for each warp and
+for the SFU and the LSU alike.
+
+* The warp's micro-ops of the unit issued so far (``o_trace_valid``), less
+  the warp's results of the unit taken so far, are at most 63.
+* The warp's dispatches offered on the unit's port, less its results taken,
+  are at most 63.
+* The warp's micro-ops of the unit that wait in collectors (issued and not
+  yet offered on the port) number at most 63 less the warp's micro-ops of
+  the unit that have been offered and whose results have not yet left the
+  result queue. A warp with 63 offered and no result taken therefore has
+  none of them in a collector.
+
+Dispatch checks the same limit again and holds a warp's micro-op in its
+collector while the warp has 63 of that unit outstanding from dispatch,
+which the issue rule never lets happen.
 
 For example, take an SFU that keeps ``i_sfu_ready`` high and returns no
 result, and a warp with 64 SFU micro-ops without a destination (micro-ops
 with a destination are held earlier by the scoreboard's eight entries). The
-first 63 are dispatched and the 64th waits in a collector, while other warps
-keep issuing and dispatching through the remaining collectors. When the SFU
-returns one result of the warp in cycle T, with no other result in the
-block, the 64th is offered on the port in cycle T + 3. Note that later
-micro-ops of a held warp still issue into free collectors and wait there, so
-a warp with many more SFU micro-ops can fill every collector, as micro-ops
-for a port that refuses its dispatches can.
+first 63 issue and are dispatched. The 64th stays in the warp's buffer as
+its head, and from the cycle after the 63rd is offered none of the warp's
+micro-ops sits in a collector. Other warps keep issuing and dispatching
+through all eight collectors. When the SFU returns one result of the warp in
+cycle T, with no other result in the block, the result leaves the queue in
+T + 1, the count is 62 in T + 2, the 64th issues in T + 3 and it is offered
+on the port in T + 6 when nothing else conflicts. Cycle T + 2 is charged to
+cause 5 when no other warp issues.
+
+The limit does not stop micro-ops for a port that refuses its dispatches
+from waiting in collectors. Up to eight of them, from one warp or several,
+can fill every collector while the unit keeps its ready low.
 
 Front-end events
 ----------------
@@ -894,7 +927,8 @@ of a write-only register returns 0 without error.
    * - 0x000
      - ``ID``
      - RO
-     - [31:0] 0x43575301
+     - [31:8] block code 0x435753 (``CWS`` in ASCII), [7:4] major release,
+       [3:0] minor release. Release 1.0 reads 0x43575310.
    * - 0x004
      - ``CONFIG``
      - RO
@@ -1031,8 +1065,8 @@ wrap from 0xFFFFFFFF to 0, and ``FAULT_COUNT`` stays at 0xFFFFFFFF.
        resolution.
    * - 3
      - scoreboard
-     - A warp's head is blocked by a dependency, by a full scoreboard or by a
-       fault at issue.
+     - A warp's head is blocked by a dependency, by a full scoreboard, by
+       its unit's outstanding limit or by a fault at issue.
    * - 4
      - collector
      - A head could issue but no collector is free.
@@ -1047,12 +1081,13 @@ either
 
 * it did not issue, and its head was ready, or
 * it issued, and the micro-op behind the head was already in its buffer, was
-  ready counting the scoreboard entries that both need, and had no RAW, WAW
-  or WAR with the issuing micro-op.
+  ready counting the scoreboard entries that both need and counting the
+  issuing micro-op toward the outstanding limit, and had no RAW, WAW or WAR
+  with the issuing micro-op.
 
 A head is ready when its warp is active and the head has no dependency on
-the scoreboard, finds enough free scoreboard entries and has no fault at
-issue. A head that is ready in cycle t without meeting either rule in cycle
+the scoreboard, finds enough free scoreboard entries, is not held by the
+outstanding limit (see Outstanding limit) and has no fault at issue. A head that is ready in cycle t without meeting either rule in cycle
 t - 1 can issue in t + 1 at the earliest. In a cycle t with a collector free
 and some head ready, no micro-op issues, and the cycle is charged to cause 5,
 exactly when no ready head met either rule in cycle t - 1. These are the
@@ -1076,6 +1111,10 @@ other warp issues:
        dependency
      - R + 1
      - R + 2
+   * - An SFU or LSU result that leaves the result queue in cycle Q and
+       brings the warp's count for the head's unit below 63
+     - Q + 1
+     - Q + 2
 
 A RESUME event and a barrier release leave the buffer empty, so the warp's
 next head comes through the first row.
