@@ -157,6 +157,10 @@ module cws_read_order_props
   logic [               3:0]             issue_fault_cause;
   logic                                  stall_valid;
   logic [               2:0]             stall_cause;
+  logic                                  lsu_done_valid;
+  logic [        WARP_W-1:0]             lsu_done_warp;
+  logic                                  sfu_done_valid;
+  logic [        WARP_W-1:0]             sfu_done_warp;
 
   cws_scheduler u_scheduler (
       .i_clk             (i_clk),
@@ -176,6 +180,10 @@ module cws_read_order_props
       .i_coll_busy       (coll_busy),
       .i_coll_reuse_valid(coll_reuse_valid),
       .i_coll_reuse_warp (coll_reuse_warp),
+      .i_sfu_done_valid  (sfu_done_valid),
+      .i_sfu_done_warp   (sfu_done_warp),
+      .i_lsu_done_valid  (lsu_done_valid),
+      .i_lsu_done_warp   (lsu_done_warp),
       .o_issue_valid     (issue_valid),
       .o_issue_coll      (issue_coll),
       .o_issue           (issue),
@@ -283,10 +291,6 @@ module cws_read_order_props
   logic      [BANK_W-1:0] var_write_bank;
   logic                   starve_valid;
   logic      [BANK_W-1:0] starve_bank;
-  logic                   lsu_done_valid;
-  logic      [WARP_W-1:0] lsu_done_warp;
-  logic                   sfu_done_valid;
-  logic      [WARP_W-1:0] sfu_done_warp;
   logic                   retire_valid;
   logic      [WARP_W-1:0] retire_warp;
 

@@ -1,4 +1,5 @@
-// Scheduler proof: round-robin issue bound for a warp that stays ready
+// Scheduler proof: round-robin issue bound for a warp that stays ready, and
+// the SFU and LSU outstanding limit at issue
 
 module cws_scheduler_props
   import cws_pkg::*;
@@ -19,7 +20,11 @@ module cws_scheduler_props
     input logic        [     NUM_WARPS-1:0][NUM_LANES-1:0] i_active_mask,
     input logic        [NUM_COLLECTORS-1:0]                i_coll_busy,
     input logic        [NUM_COLLECTORS-1:0]                i_coll_reuse_valid,
-    input logic        [NUM_COLLECTORS-1:0][   WARP_W-1:0] i_coll_reuse_warp
+    input logic        [NUM_COLLECTORS-1:0][   WARP_W-1:0] i_coll_reuse_warp,
+    input logic                                            i_sfu_done_valid,
+    input logic        [        WARP_W-1:0]                i_sfu_done_warp,
+    input logic                                            i_lsu_done_valid,
+    input logic        [        WARP_W-1:0]                i_lsu_done_warp
 );
 
   localparam int COUNT_W = $clog2(NUM_WARPS + 1);
@@ -52,6 +57,10 @@ module cws_scheduler_props
       .i_coll_busy       (i_coll_busy),
       .i_coll_reuse_valid(i_coll_reuse_valid),
       .i_coll_reuse_warp (i_coll_reuse_warp),
+      .i_sfu_done_valid  (i_sfu_done_valid),
+      .i_sfu_done_warp   (i_sfu_done_warp),
+      .i_lsu_done_valid  (i_lsu_done_valid),
+      .i_lsu_done_warp   (i_lsu_done_warp),
       .o_issue_valid     (issue_valid),
       .o_issue_coll      (issue_coll),
       .o_issue           (issue),
@@ -75,18 +84,75 @@ module cws_scheduler_props
     assume (i_policy == POLICY_LRR);
   end
 
+  // SFU and LSU micro-ops per warp from issue until their results leave the
+  // writeback queue, as the scheduler counts them. A result comes only for a
+  // micro-op that issued, and a warp is launched only with none outstanding.
+  // The scheduler's own counts are read here, because a second copy would
+  // leave the solver to find that the two agree.
+  logic [NUM_WARPS-1:0][VAR_OUT_W-1:0] sfu_count_r;
+  logic [NUM_WARPS-1:0][VAR_OUT_W-1:0] lsu_count_r;
+  logic [NUM_WARPS-1:0]                sfu_done;
+  logic [NUM_WARPS-1:0]                lsu_done;
+  logic [NUM_WARPS-1:0]                held;
+
+  always_comb begin
+    for (int w = 0; w < NUM_WARPS; w++) begin
+      sfu_done[w] = i_sfu_done_valid && (i_sfu_done_warp == WARP_W'(w));
+      lsu_done[w] = i_lsu_done_valid && (i_lsu_done_warp == WARP_W'(w));
+      held[w] = ((i_head[w].unit == UNIT_SFU) && (sfu_count_r[w] == VAR_OUT_W'(VAR_OUT_LIMIT)))
+          || ((i_head[w].unit == UNIT_LSU) && (lsu_count_r[w] == VAR_OUT_W'(VAR_OUT_LIMIT)));
+      if (!init_r) begin
+        assume (!sfu_done[w] || (sfu_count_r[w] != '0));
+        assume (!lsu_done[w] || (lsu_count_r[w] != '0));
+        assume (!(i_launch_valid && (i_launch_warp == WARP_W'(w)))
+            || ((sfu_count_r[w] == '0) && (lsu_count_r[w] == '0)));
+      end
+    end
+  end
+
   // Per-warp tracking
-  // A warp is ready when it may issue and its head is valid, unblocked and
-  // free of faults. From the first ready cycle until it issues, the warp is
-  // kept ready, and we count the issue cycles of the other warps.
+  // A warp is ready when it may issue and its head is valid, unblocked, not
+  // held at its unit's limit and free of faults. From the first ready cycle
+  // until it issues, the warp is kept ready, and we count the issue cycles
+  // of the other warps.
   logic [NUM_WARPS-1:0] ready;
   logic [NUM_WARPS-1:0] issued;
 
   always_comb begin
     for (int w = 0; w < NUM_WARPS; w++) begin
-      ready[w] = i_can_issue[w] && i_head_valid[w] && !i_head_blocked[w]
+      ready[w] = i_can_issue[w] && i_head_valid[w] && !i_head_blocked[w] && !held[w]
           && (i_head[w].fault == FAULT_NONE);
       issued[w] = issue_valid && (issue.warp == WARP_W'(w));
+    end
+  end
+
+  assign sfu_count_r = u_scheduler.sfu_count_r;
+  assign lsu_count_r = u_scheduler.lsu_count_r;
+
+  // The buffer keeps a valid head until the warp issues it, and the entry
+  // behind an issued head becomes the next head. A flush only empties it.
+  logic [NUM_WARPS-1:0]      head_valid_r;
+  logic [NUM_WARPS-1:0][2:0] head_unit_r;
+  logic [NUM_WARPS-1:0]      second_valid_r;
+  logic [NUM_WARPS-1:0][2:0] second_unit_r;
+  logic [NUM_WARPS-1:0]      issued_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int w = 0; w < NUM_WARPS; w++) begin
+      head_valid_r[w]   <= i_head_valid[w];
+      head_unit_r[w]    <= i_head[w].unit;
+      second_valid_r[w] <= i_second_valid[w];
+      second_unit_r[w]  <= i_second[w].unit;
+      issued_r[w]       <= issued[w];
+    end
+  end
+
+  always_comb begin
+    for (int w = 0; w < NUM_WARPS; w++) begin
+      if (!init_r && i_head_valid[w]) begin
+        assume (!head_valid_r[w] || issued_r[w] || (i_head[w].unit == head_unit_r[w]));
+        assume (!issued_r[w] || !second_valid_r[w] || (i_head[w].unit == second_unit_r[w]));
+      end
     end
   end
 
@@ -131,6 +197,18 @@ module cws_scheduler_props
     p_no_idle_slot :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         !(track_r && (i_coll_busy != '1)) || issue_valid);
+
+    // No SFU or LSU micro-op issues while its warp is at the limit, so the
+    // counts never wrap
+    p_sfu_limit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !(issued[w] && (issue.entry.unit == UNIT_SFU))
+        || (sfu_count_r[w] != VAR_OUT_W'(VAR_OUT_LIMIT)));
+
+    p_lsu_limit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !(issued[w] && (issue.entry.unit == UNIT_LSU))
+        || (lsu_count_r[w] != VAR_OUT_W'(VAR_OUT_LIMIT)));
   end
 
 endmodule

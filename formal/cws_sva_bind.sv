@@ -158,20 +158,46 @@ module cws_scheduler_sva
     input ibuf_entry_t [     NUM_WARPS-1:0] i_head,
     input logic        [     NUM_WARPS-1:0] i_head_blocked,
     input logic        [NUM_COLLECTORS-1:0] i_coll_busy,
+    input logic                             i_sfu_done_valid,
+    input logic        [        WARP_W-1:0] i_sfu_done_warp,
+    input logic                             i_lsu_done_valid,
+    input logic        [        WARP_W-1:0] i_lsu_done_warp,
     input logic                             o_issue_valid,
-    input logic        [        WARP_W-1:0] o_issue_warp
+    input logic        [        WARP_W-1:0] o_issue_warp,
+    input logic        [               2:0] o_issue_unit
 );
 
   localparam int COUNT_W = $clog2(NUM_WARPS + 1);
 
-  logic [NUM_WARPS-1:0] ready;
-  logic [NUM_WARPS-1:0] issued;
+  logic [NUM_WARPS-1:0]                ready;
+  logic [NUM_WARPS-1:0]                issued;
+  logic [NUM_WARPS-1:0]                held;
+  logic [NUM_WARPS-1:0][VAR_OUT_W-1:0] sfu_count_r;
+  logic [NUM_WARPS-1:0][VAR_OUT_W-1:0] lsu_count_r;
 
+  // A head at its unit's outstanding limit is held, so it is not ready
   always_comb begin
     for (int w = 0; w < NUM_WARPS; w++) begin
-      ready[w] = i_can_issue[w] && i_head_valid[w] && !i_head_blocked[w]
+      held[w] = ((i_head[w].unit == UNIT_SFU) && (sfu_count_r[w] == VAR_OUT_W'(VAR_OUT_LIMIT)))
+          || ((i_head[w].unit == UNIT_LSU) && (lsu_count_r[w] == VAR_OUT_W'(VAR_OUT_LIMIT)));
+      ready[w] = i_can_issue[w] && i_head_valid[w] && !i_head_blocked[w] && !held[w]
           && (i_head[w].fault == FAULT_NONE) && (i_policy == POLICY_LRR);
       issued[w] = o_issue_valid && (o_issue_warp == WARP_W'(w));
+    end
+  end
+
+  // SFU and LSU micro-ops from issue until their results leave the queue
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sfu_count_r <= '0;
+      lsu_count_r <= '0;
+    end else begin
+      for (int w = 0; w < NUM_WARPS; w++) begin
+        sfu_count_r[w] <= sfu_count_r[w] + VAR_OUT_W'(issued[w] && (o_issue_unit == UNIT_SFU))
+            - VAR_OUT_W'(i_sfu_done_valid && (i_sfu_done_warp == WARP_W'(w)));
+        lsu_count_r[w] <= lsu_count_r[w] + VAR_OUT_W'(issued[w] && (o_issue_unit == UNIT_LSU))
+            - VAR_OUT_W'(i_lsu_done_valid && (i_lsu_done_warp == WARP_W'(w)));
+      end
     end
   end
 
@@ -207,6 +233,10 @@ module cws_scheduler_sva
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         track_r && ready[w] && (i_coll_busy != '1) |-> o_issue_valid)
     else $error("cws_scheduler_sva: ready warp %0d and a free collector, but no issue", w);
+
+    s_held_no_issue :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) issued[w] |-> !held[w])
+    else $error("cws_scheduler_sva: warp %0d issued past its SFU or LSU limit", w);
   end
 
 endmodule
@@ -966,6 +996,7 @@ bind cws_writeback cws_writeback_sva u_writeback_sva (.*);
 
 bind cws_scheduler cws_scheduler_sva u_scheduler_sva (
     .o_issue_warp(o_issue.warp),
+    .o_issue_unit(o_issue.entry.unit),
     .*
 );
 

@@ -7,8 +7,8 @@
 // destination bank here. LSU and control micro-ops also wait for the older
 // micro-ops of their warp, which keeps one warp's memory order across the
 // out-of-order dispatch. SFU and LSU micro-ops are counted per warp until
-// their results leave the writeback queue, and a warp at the limit holds its
-// next one in the collector.
+// their results leave the writeback queue, and a warp at the limit would hold
+// its next one in the collector, which the issue-side limit already prevents.
 
 module cws_dispatch
   import cws_pkg::*;
@@ -71,11 +71,11 @@ module cws_dispatch
   localparam int CREDIT_W = 4;
 
   // Outstanding SFU and LSU micro-ops per warp
-  // The scoreboard does not hold micro-ops without a destination, so this
-  // limit is the only bound on them, and the in-flight count in writeback
-  // relies on it.
-  localparam int VAR_OUT_W = 6;
-  localparam logic [VAR_OUT_W-1:0] VAR_OUT_MAX = '1;
+  // The scheduler holds a warp at the same limit counted from issue, so this
+  // hold never takes effect. It stays as a second guard, because the
+  // scoreboard does not hold micro-ops without a destination and the
+  // in-flight count in writeback relies on the limit.
+  localparam logic [VAR_OUT_W-1:0] VAR_OUT_MAX = VAR_OUT_W'(VAR_OUT_LIMIT);
 
   // Control micro-ops that can complete a CTA arrival
   // In the barrier build an EXIT can leave every remaining thread waiting at
@@ -583,6 +583,48 @@ module cws_dispatch
     a_lsu_out_limit :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         load_lsu && (pick_uop.warp == WARP_W'(w)) |-> lsu_out_r[w] != VAR_OUT_MAX);
+
+    // Outstanding limit at issue
+    // A warp's micro-ops of one unit waiting in collectors, plus those
+    // counted here, never pass the limit, so a held micro-op never takes a
+    // collector.
+    localparam int WAITING_W = $clog2(NUM_COLLECTORS + 1);
+    localparam int BOUND_W = VAR_OUT_W + 1;
+    logic [WAITING_W-1:0] sfu_waiting;
+    logic [WAITING_W-1:0] lsu_waiting;
+
+    always_comb begin
+      sfu_waiting = '0;
+      lsu_waiting = '0;
+      for (int c = 0; c < NUM_COLLECTORS; c++) begin
+        if (i_coll_busy[c] && (i_coll_uop[c].warp == WARP_W'(w))) begin
+          sfu_waiting = sfu_waiting + WAITING_W'(is_sfu[c]);
+          lsu_waiting = lsu_waiting + WAITING_W'(is_lsu[c]);
+        end
+      end
+    end
+
+    a_sfu_collector_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        BOUND_W'(sfu_waiting) + BOUND_W'(sfu_out_r[w]) <= BOUND_W'(VAR_OUT_LIMIT))
+    else
+      $error(
+          "cws_dispatch: warp %0d has %0d SFU micro-ops in collectors and %0d outstanding",
+          w,
+          sfu_waiting,
+          sfu_out_r[w]
+      );
+
+    a_lsu_collector_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        BOUND_W'(lsu_waiting) + BOUND_W'(lsu_out_r[w]) <= BOUND_W'(VAR_OUT_LIMIT))
+    else
+      $error(
+          "cws_dispatch: warp %0d has %0d LSU micro-ops in collectors and %0d outstanding",
+          w,
+          lsu_waiting,
+          lsu_out_r[w]
+      );
   end
 `endif
 

@@ -36,6 +36,8 @@ package cws_pkg;
   localparam int STACK_DEPTH = 8;
   localparam int NUM_CBARRIERS = 16;
   localparam int STARVE_LIMIT = 16;
+  localparam int VAR_OUT_LIMIT = 63;
+  localparam int VAR_OUT_W = 6;
   localparam int DATA_W = 32;
   localparam int PC_W = 32;
   localparam int REG_W = 8;

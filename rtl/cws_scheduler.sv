@@ -4,8 +4,11 @@
 // only does the pick, the micro-op mux and the collector choice. For the warp
 // that issues now, next cycle's eligibility comes from its second buffer
 // entry, checked against the head here and against the scoreboard there, so
-// one warp can issue on back-to-back cycles. The pick is greedy-then-oldest
-// or loose round-robin, selected per cycle from the policy input.
+// one warp can issue on back-to-back cycles. A warp's SFU and LSU micro-ops
+// are counted from issue until their results leave the writeback queue, and
+// a head at the outstanding limit is not eligible, so it never takes a
+// collector. The pick is greedy-then-oldest or loose round-robin, selected
+// per cycle from the policy input.
 
 module cws_scheduler
   import cws_pkg::*;
@@ -27,6 +30,10 @@ module cws_scheduler
     input  logic        [NUM_COLLECTORS-1:0]                i_coll_busy,
     input  logic        [NUM_COLLECTORS-1:0]                i_coll_reuse_valid,
     input  logic        [NUM_COLLECTORS-1:0][   WARP_W-1:0] i_coll_reuse_warp,
+    input  logic                                            i_sfu_done_valid,
+    input  logic        [        WARP_W-1:0]                i_sfu_done_warp,
+    input  logic                                            i_lsu_done_valid,
+    input  logic        [        WARP_W-1:0]                i_lsu_done_warp,
     output logic                                            o_issue_valid,
     output logic        [        COLL_W-1:0]                o_issue_coll,
     output issue_t                                          o_issue,
@@ -70,18 +77,35 @@ module cws_scheduler
   logic                                                 picked_reuse_any;
   logic        [        COLL_W-1:0]                     picked_reuse_coll;
 
+  // Outstanding SFU and LSU micro-ops from issue
+  localparam logic [VAR_OUT_W-1:0] VAR_OUT_MAX = VAR_OUT_W'(VAR_OUT_LIMIT);
+  logic [NUM_WARPS-1:0][VAR_OUT_W-1:0] sfu_count_r;
+  logic [NUM_WARPS-1:0][VAR_OUT_W-1:0] sfu_count_nxt;
+  logic [NUM_WARPS-1:0][VAR_OUT_W-1:0] lsu_count_r;
+  logic [NUM_WARPS-1:0][VAR_OUT_W-1:0] lsu_count_nxt;
+  logic [NUM_WARPS-1:0]                head_sfu;
+  logic [NUM_WARPS-1:0]                head_lsu;
+  logic [NUM_WARPS-1:0]                second_sfu;
+  logic [NUM_WARPS-1:0]                second_lsu;
+  logic [NUM_WARPS-1:0]                sfu_full;
+  logic [NUM_WARPS-1:0]                sfu_near;
+  logic [NUM_WARPS-1:0]                lsu_full;
+  logic [NUM_WARPS-1:0]                lsu_near;
+  logic [NUM_WARPS-1:0]                head_held;
+  logic [NUM_WARPS-1:0]                second_held;
+
   // Eligibility inputs
-  logic        [     NUM_WARPS-1:0]                     head_ok;
-  logic        [     NUM_WARPS-1:0]                     second_ok;
-  logic        [     NUM_WARPS-1:0]                     second_free;
+  logic [NUM_WARPS-1:0]                head_ok;
+  logic [NUM_WARPS-1:0]                second_ok;
+  logic [NUM_WARPS-1:0]                second_free;
 
   // Faults and stalls
-  logic        [     NUM_WARPS-1:0]                     head_fault;
-  logic        [     NUM_WARPS-1:0]                     fault_pick;
-  logic        [     NUM_WARPS-1:0]                     show_wait;
-  logic        [     NUM_WARPS-1:0]                     show_empty;
-  logic        [     NUM_WARPS-1:0]                     show_scoreboard;
-  logic        [     NUM_WARPS-1:0]                     show_ready;
+  logic [NUM_WARPS-1:0]                head_fault;
+  logic [NUM_WARPS-1:0]                fault_pick;
+  logic [NUM_WARPS-1:0]                show_wait;
+  logic [NUM_WARPS-1:0]                show_empty;
+  logic [NUM_WARPS-1:0]                show_scoreboard;
+  logic [NUM_WARPS-1:0]                show_ready;
 
   // Lowest set bit as a one-hot vector
   function automatic logic [NUM_WARPS-1:0] first_warp(input logic [NUM_WARPS-1:0] request);
@@ -177,10 +201,52 @@ module cws_scheduler
     o_issue_coll = picked_reuse_any ? picked_reuse_coll : coll_fallback;
   end
 
+  // Outstanding limit
+  // Only the registered counts are compared, so a result that leaves the
+  // writeback queue now frees its warp one cycle later and the queue's pop
+  // stays off the eligibility path. The second entry is checked for the
+  // cycle after its head issues, so the head counts already.
+  always_comb begin
+    for (int w = 0; w < NUM_WARPS; w++) begin
+      head_sfu[w] = i_head[w].unit == UNIT_SFU;
+      head_lsu[w] = i_head[w].unit == UNIT_LSU;
+      second_sfu[w] = i_second[w].unit == UNIT_SFU;
+      second_lsu[w] = i_second[w].unit == UNIT_LSU;
+      sfu_full[w] = sfu_count_r[w] == VAR_OUT_MAX;
+      sfu_near[w] = sfu_count_r[w] == VAR_OUT_MAX - 1'b1;
+      lsu_full[w] = lsu_count_r[w] == VAR_OUT_MAX;
+      lsu_near[w] = lsu_count_r[w] == VAR_OUT_MAX - 1'b1;
+      head_held[w] = (head_sfu[w] && sfu_full[w]) || (head_lsu[w] && lsu_full[w]);
+      second_held[w] = (second_sfu[w] && (sfu_full[w] || (sfu_near[w] && head_sfu[w]))) ||
+          (second_lsu[w] && (lsu_full[w] || (lsu_near[w] && head_lsu[w])));
+    end
+  end
+
+  always_comb begin
+    for (int w = 0; w < NUM_WARPS; w++) begin
+      sfu_count_nxt[w] = sfu_count_r[w];
+      if (issue_onehot[w] && head_sfu[w]) begin
+        sfu_count_nxt[w] = sfu_count_nxt[w] + 1'b1;
+      end
+      if (i_sfu_done_valid && (i_sfu_done_warp == WARP_W'(w))) begin
+        sfu_count_nxt[w] = sfu_count_nxt[w] - 1'b1;
+      end
+
+      lsu_count_nxt[w] = lsu_count_r[w];
+      if (issue_onehot[w] && head_lsu[w]) begin
+        lsu_count_nxt[w] = lsu_count_nxt[w] + 1'b1;
+      end
+      if (i_lsu_done_valid && (i_lsu_done_warp == WARP_W'(w))) begin
+        lsu_count_nxt[w] = lsu_count_nxt[w] - 1'b1;
+      end
+    end
+  end
+
   // Eligibility for the next cycle
   always_comb begin
     for (int w = 0; w < NUM_WARPS; w++) begin
-      head_ok[w] = i_head_valid[w] && !i_head_blocked[w] && (i_head[w].fault == FAULT_NONE);
+      head_ok[w] = i_head_valid[w] && !i_head_blocked[w] && !head_held[w] &&
+          (i_head[w].fault == FAULT_NONE);
 
       // Second entry against the head it follows
       // Neither a source nor the destination of the second may touch the
@@ -200,7 +266,7 @@ module cws_scheduler
         end
       end
 
-      second_ok[w] = i_second_valid[w] && !i_second_blocked[w] &&
+      second_ok[w] = i_second_valid[w] && !i_second_blocked[w] && !second_held[w] &&
           (i_second[w].fault == FAULT_NONE) && second_free[w];
       elig_nxt[w] = i_can_issue[w] && (issue_onehot[w] ? second_ok[w] : head_ok[w]);
     end
@@ -233,14 +299,18 @@ module cws_scheduler
       elig_r       <= '0;
       last_r       <= '0;
       after_last_r <= '1;
+      sfu_count_r  <= '0;
+      lsu_count_r  <= '0;
       for (int i = 0; i < NUM_WARPS; i++) begin
         for (int j = 0; j < NUM_WARPS; j++) begin
           older_r[i][j] <= i < j;
         end
       end
     end else begin
-      elig_r  <= elig_nxt;
-      older_r <= older_nxt;
+      elig_r      <= elig_nxt;
+      older_r     <= older_nxt;
+      sfu_count_r <= sfu_count_nxt;
+      lsu_count_r <= lsu_count_nxt;
       if (o_issue_valid) begin
         last_r       <= issue_onehot;
         after_last_r <= after_last_nxt;
@@ -274,8 +344,8 @@ module cws_scheduler
       show_wait[w] = !i_can_issue[w] && i_waiting[w];
       show_empty[w] = i_can_issue[w] && !i_head_valid[w];
       show_scoreboard[w] = i_can_issue[w] && i_head_valid[w] &&
-          (i_head_blocked[w] || (i_head[w].fault != FAULT_NONE));
-      show_ready[w] = i_can_issue[w] && i_head_valid[w] && !i_head_blocked[w] &&
+          (i_head_blocked[w] || head_held[w] || (i_head[w].fault != FAULT_NONE));
+      show_ready[w] = i_can_issue[w] && i_head_valid[w] && !i_head_blocked[w] && !head_held[w] &&
           (i_head[w].fault == FAULT_NONE);
     end
 
@@ -359,6 +429,32 @@ module cws_scheduler
   else $error("cws_scheduler: fault report without a faulting head");
 
   for (genvar w = 0; w < NUM_WARPS; w++) begin : g_warp_assert
+    a_sfu_limit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue_onehot[w] && head_sfu[w] |-> !sfu_full[w])
+    else $error("cws_scheduler: warp %0d issued an SFU micro-op at the outstanding limit", w);
+
+    a_lsu_limit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue_onehot[w] && head_lsu[w] |-> !lsu_full[w])
+    else $error("cws_scheduler: warp %0d issued an LSU micro-op at the outstanding limit", w);
+
+    a_sfu_done_counted :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_sfu_done_valid && (i_sfu_done_warp == WARP_W'(w)) |-> sfu_count_r[w] != '0)
+    else $error("cws_scheduler: SFU result of warp %0d with none outstanding", w);
+
+    a_lsu_done_counted :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_lsu_done_valid && (i_lsu_done_warp == WARP_W'(w)) |-> lsu_count_r[w] != '0)
+    else $error("cws_scheduler: LSU result of warp %0d with none outstanding", w);
+
+    a_launch_counts_clear :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_launch_valid && (i_launch_warp == WARP_W'(w)) |->
+        (sfu_count_r[w] == '0) && (lsu_count_r[w] == '0))
+    else $error("cws_scheduler: warp %0d launched with SFU or LSU micro-ops outstanding", w);
+
     a_round_robin_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) passed_r[w] < PASS_W'(NUM_WARPS))
     else $error("cws_scheduler: warp %0d passed over %0d times under round-robin", w, passed_r[w]);

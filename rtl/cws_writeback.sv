@@ -69,14 +69,13 @@ module cws_writeback
   //   - dispatch picks one micro-op per cycle, and a fixed-latency one
   //     leaves the count at the latest FMA_LATENCY + 2 cycles after its
   //     pick, so at most that many are between pick and write,
-  //   - dispatch holds each warp to VAR_OUT_LIMIT SFU and VAR_OUT_LIMIT LSU
-  //     micro-ops from pick until they leave the queue,
+  //   - issue and dispatch hold each warp to VAR_OUT_LIMIT SFU and
+  //     VAR_OUT_LIMIT LSU micro-ops until they leave the queue,
   //   - a control micro-op waits for every other micro-op of its warp to
   //     leave the collectors, and the warp takes no fill behind it, so at
   //     most one is out.
   localparam int FLIGHT_W = 8;
   localparam logic [FLIGHT_W-1:0] FLIGHT_MAX = '1;
-  localparam int VAR_OUT_LIMIT = 63;
   localparam int FLIGHT_BOUND = NUM_COLLECTORS + (FMA_LATENCY + 2) + 2 * VAR_OUT_LIMIT + 1;
 
   if (FLIGHT_BOUND >= 2 ** FLIGHT_W) begin : g_flight_check

@@ -618,9 +618,10 @@ task automatic test_outstanding_limit();
            var_returned[w][w],
            VAR_LIMIT
            ));
-    if (model.warps[w].issue_count != held_ops[w])
+    // The 64th waits at issue with the EXIT behind it
+    if (model.warps[w].issue_count != held_ops[w] - 2)
       fail($sformatf(
-           "%s: warp %0d issued %0d of its %0d micro-ops while held",
+           "%s: warp %0d issued %0d of its %0d micro-ops while held, expected all but the last two",
            unit,
            w,
            model.warps[w].issue_count,
