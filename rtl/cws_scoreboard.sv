@@ -49,15 +49,10 @@ module cws_scoreboard
   logic [NUM_READ_RELEASES-1:0][ NUM_WARPS-1:0]                        read_release_warp;
   logic [        NUM_WARPS-1:0]                                        write_release_warp;
 
-  // Per-warp results kept for the assertions
-  logic [        NUM_WARPS-1:0]                                        alloc_room;
+  // Entry view and release matches per warp
   logic [        NUM_WARPS-1:0][SB_ENTRIES-1:0]                        entry_valid;
   logic [        NUM_WARPS-1:0][SB_ENTRIES-1:0]                        write_release_hit;
   logic [        NUM_WARPS-1:0][SB_ENTRIES-1:0][NUM_READ_RELEASES-1:0] read_release_hit;
-  logic [        NUM_WARPS-1:0][SB_ENTRIES-1:0]                        reads_underflow;
-  logic [        NUM_WARPS-1:0][SB_ENTRIES-1:0]                        reads_overflow;
-  logic [        NUM_WARPS-1:0][SB_ENTRIES-1:0]                        take_busy;
-  logic [        NUM_WARPS-1:0][SB_ENTRIES-1:0]                        release_opens;
 
   // Release warp decode
   always_comb begin
@@ -97,7 +92,6 @@ module cws_scoreboard
     logic [   NUM_OPS-1:0][SB_ENTRIES-1:0] take_slot;
     logic [   NUM_OPS-1:0][   NUM_OPS-1:0] op_rank_is;
     logic [   NUM_OPS-1:0][SB_ENTRIES-1:0] op_take;
-    logic [    RANK_W-1:0]                 open_count;
     logic [    RANK_W-1:0]                 new_count;
     logic                                  alloc_en;
     logic [SB_ENTRIES-1:0]                 alloc_taken;
@@ -105,7 +99,6 @@ module cws_scoreboard
     logic [SB_ENTRIES-1:0]                 alloc_write;
     logic [SB_ENTRIES-1:0][     INC_W-1:0] hit_reads;
     logic [SB_ENTRIES-1:0][     INC_W-1:0] taken_reads;
-    logic [SB_ENTRIES-1:0][     INC_W-1:0] alloc_reads;
     logic [SB_ENTRIES-1:0][   READS_W-1:0] release_reads;
     logic [SB_ENTRIES-1:0][   READS_W-1:0] outstanding;
 
@@ -235,9 +228,6 @@ module cws_scoreboard
           release_below[e] = release_below[e] || release_open[f];
         end
       end
-      open_count = entry_rank[SB_ENTRIES-1] + RANK_W'(entry_open[SB_ENTRIES-1]) +
-          RANK_W'(release_open != '0);
-
       // The n-th open entry, one-hot over the entries
       for (int n = 0; n < NUM_OPS; n++) begin
         for (int e = 0; e < SB_ENTRIES; e++) begin
@@ -261,8 +251,6 @@ module cws_scoreboard
         end
       end
 
-      alloc_room[w] = open_count >= new_count;
-
       // Entry updates
       // A taken entry was free, so its reads are only those of the new
       // register. A joined entry adds the matching sources to its count.
@@ -280,9 +268,6 @@ module cws_scoreboard
           hit_reads[e] = hit_reads[e] + INC_W'(head_hit[j][e]);
         end
         alloc_write[e] = head_hit[0][e] || op_take[0][e];
-        alloc_reads[e] = hit_reads[e] | taken_reads[e];
-        release_opens[w][e] = release_open[e];
-        take_busy[w][e] = alloc_taken[e] && ((outstanding[e] != '0) || (hit_reads[e] != '0));
       end
     end
 
@@ -307,11 +292,6 @@ module cws_scoreboard
 
     always_comb begin
       for (int e = 0; e < SB_ENTRIES; e++) begin
-        reads_underflow[w][e] = (release_r[w][e] > reads_r[w][e]) ||
-            (release_reads[e] > outstanding[e]);
-        reads_overflow[w][e] = alloc_en &&
-            ({1'b0, outstanding[e]} + (READS_W + 1)'(alloc_reads[e]) >
-             (READS_W + 1)'(NUM_READ_RELEASES));
         if (i_clear[w]) begin
           reg_nxt[w][e]     = reg_r[w][e];
           write_nxt[w][e]   = 1'b0;
@@ -353,6 +333,46 @@ module cws_scoreboard
 
   // Assertions
 `ifndef SYNTHESIS
+  // Checker values from each warp's plan
+  // The free entries with the one a write release opens must cover the new
+  // registers, a taken entry must hold no reads, and the read counts must
+  // neither wrap below zero nor pass the number of read slots.
+  logic [NUM_WARPS-1:0]                 alloc_room;
+  logic [NUM_WARPS-1:0][SB_ENTRIES-1:0] reads_underflow;
+  logic [NUM_WARPS-1:0][SB_ENTRIES-1:0] reads_overflow;
+  logic [NUM_WARPS-1:0][SB_ENTRIES-1:0] take_busy;
+  logic [NUM_WARPS-1:0][SB_ENTRIES-1:0] release_opens;
+
+  for (genvar w = 0; w < NUM_WARPS; w++) begin : g_warp_check
+    logic [SB_ENTRIES-1:0][INC_W-1:0] alloc_reads;
+    logic [    RANK_W-1:0]            open_count;
+    logic [    RANK_W-1:0]            new_regs;
+
+    always_comb begin
+      open_count = RANK_W'(g_warp[w].release_open != '0);
+      new_regs   = '0;
+      for (int e = 0; e < SB_ENTRIES; e++) begin
+        open_count = open_count + RANK_W'(g_warp[w].entry_open[e]);
+      end
+      for (int j = 0; j < NUM_OPS; j++) begin
+        new_regs = new_regs + RANK_W'(g_warp[w].op_new[j]);
+      end
+      alloc_room[w] = open_count >= new_regs;
+
+      for (int e = 0; e < SB_ENTRIES; e++) begin
+        alloc_reads[e] = g_warp[w].hit_reads[e] | g_warp[w].taken_reads[e];
+        release_opens[w][e] = g_warp[w].release_open[e];
+        take_busy[w][e] = g_warp[w].alloc_taken[e] &&
+            ((g_warp[w].outstanding[e] != '0) || (g_warp[w].hit_reads[e] != '0));
+        reads_underflow[w][e] = (release_r[w][e] > reads_r[w][e]) ||
+            (g_warp[w].release_reads[e] > g_warp[w].outstanding[e]);
+        reads_overflow[w][e] = g_warp[w].alloc_en &&
+            ({1'b0, g_warp[w].outstanding[e]} + (READS_W + 1)'(alloc_reads[e]) >
+             (READS_W + 1)'(NUM_READ_RELEASES));
+      end
+    end
+  end
+
   // The plan is built from the head, which the scheduler issues
   a_issue_is_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
