@@ -410,10 +410,10 @@ module cws_div_barrier
             resp_nxt.pc = i_ctrl.pc;
             resp_nxt.cause = FAULT_BAD_CTRL;
           end else if (req_live == '0) begin
-            // Only an empty launch leaves a warp with no live thread
+            // Only an empty launch leaves a warp with no live thread. Its
+            // masks are all zero already, so nothing is committed.
             resp_nxt.kind = DIV_EXIT;
             resp_nxt.pc   = '0;
-            exit_commit   = 1'b1;
           end else begin
             unique case (i_ctrl.opcode)
               CTRL_BRA: begin
@@ -598,12 +598,11 @@ module cws_div_barrier
       bar_valid_nxt[i_ctrl.warp][i_ctrl.barrier] = 1'b1;
     end
 
+    // The last live threads are the active ones, so no thread is ready,
+    // parked or waiting at the CTA barrier
     if (exit_commit) begin
       live_nxt[i_ctrl.warp]   = '0;
       active_nxt[i_ctrl.warp] = '0;
-      ready_nxt[i_ctrl.warp]  = '0;
-      parked_nxt[i_ctrl.warp] = '0;
-      cta_nxt[i_ctrl.warp]    = '0;
     end
 
     if (group_commit) begin
@@ -848,6 +847,10 @@ module cws_div_barrier
   a_exit_pc :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_resp_valid && (o_resp.kind == DIV_EXIT) |-> (o_resp.pc == '0));
+
+  a_exit_leaves_active :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    exit_commit |-> (ready_r[i_ctrl.warp] | parked_r[i_ctrl.warp] | cta_r[i_ctrl.warp]) == '0);
 
   // Request against unit state
   a_request_mask :
