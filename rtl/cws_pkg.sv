@@ -318,6 +318,11 @@ package cws_pkg;
   localparam logic [APB_ADDR_W-1:0] ADDR_CYCLE_COUNT = 12'h044;
   localparam logic [APB_ADDR_W-1:0] ADDR_ISSUE_COUNT = 12'h048;
   localparam logic [APB_ADDR_W-1:0] ADDR_STALL_BASE = 12'h050;
-  localparam logic [APB_DATA_W-1:0] BLOCK_ID = 32'h4357_5301;
+
+  // ID register: block code, then the major and minor release
+  localparam logic [23:0] BLOCK_CODE = 24'h43_5753;
+  localparam logic [3:0] RELEASE_MAJOR = 4'd1;
+  localparam logic [3:0] RELEASE_MINOR = 4'd0;
+  localparam logic [APB_DATA_W-1:0] BLOCK_ID = {BLOCK_CODE, RELEASE_MAJOR, RELEASE_MINOR};
 
 endpackage

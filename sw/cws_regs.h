@@ -25,8 +25,17 @@
 #define CWS_STALL_COUNT_OFFSET(k) (0x050u + 4u * (uint32_t)(k))
 #define CWS_STALL_COUNT_NUM       6u
 
-/* ID */
-#define CWS_ID_VALUE 0x43575301u
+/* ID: block code and release, 0x43575310 for release 1.0 */
+#define CWS_ID_CODE_SHIFT  8u
+#define CWS_ID_CODE_MASK   (0xFFFFFFu << CWS_ID_CODE_SHIFT)
+#define CWS_ID_MAJOR_SHIFT 4u
+#define CWS_ID_MAJOR_MASK  (0xFu << CWS_ID_MAJOR_SHIFT)
+#define CWS_ID_MINOR_SHIFT 0u
+#define CWS_ID_MINOR_MASK  (0xFu << CWS_ID_MINOR_SHIFT)
+#define CWS_ID_CODE        0x435753u
+#define CWS_ID_MAJOR       1u
+#define CWS_ID_MINOR       0u
+#define CWS_ID_VALUE       0x43575310u
 
 /* CONFIG */
 #define CWS_CONFIG_WARPS_SHIFT      0u
