@@ -25,7 +25,7 @@ fill() {
 }
 
 # Survivors waived with a reason, at most two
-declare -A waived
+declare -A waived=()
 status=0
 if [[ -f $waivers ]]; then
   while read -r id reason; do
