@@ -36,12 +36,24 @@ longint var_last_offer[2][NUM_WARPS];
 longint var_last_return[2][NUM_WARPS];
 bit var_holding[2];
 logic [1:0] var_at_limit;
+
+// Issued against dispatched micro-ops per warp, for the limit held at issue
+bit limit_watch;
+int var_issued[2][NUM_WARPS];
+int unit_issued[NUM_WARPS];
+int unit_dispatched[NUM_WARPS];
+int collector_peak[NUM_WARPS];
+longint var_first_return[2][NUM_WARPS];
+bit var_over_limit[2][NUM_WARPS];
+int unsigned limit_held_pc;
+longint limit_held_issue;
 logic faults_met_seen;
 
 string status_test_names[] = '{
     "stall_pipeline_exact",
     "two_faults_one_cycle",
-    "sfu_lsu_outstanding_limit"
+    "sfu_lsu_outstanding_limit",
+    "lsu_limit_held_at_issue"
 };
 
 // Our names join the list that the test selection checks
@@ -53,12 +65,18 @@ end
 
 initial begin
   status_watch = 1'b0;
+  limit_watch = 1'b0;
   var_at_limit = '0;
   faults_met_seen = 1'b0;
   var_clear();
 end
 
 function automatic void var_clear();
+  for (int w = 0; w < NUM_WARPS; w++) begin
+    unit_issued[w] = 0;
+    unit_dispatched[w] = 0;
+    collector_peak[w] = 0;
+  end
   for (int u = 0; u < 2; u++) begin
     var_holding[u] = 1'b0;
     for (int w = 0; w < NUM_WARPS; w++) begin
@@ -66,7 +84,49 @@ function automatic void var_clear();
       var_returned[u][w] = 0;
       var_last_offer[u][w] = -1;
       var_last_return[u][w] = -1;
+      var_issued[u][w] = 0;
+      var_first_return[u][w] = -1;
+      var_over_limit[u][w] = 1'b0;
     end
+  end
+endfunction
+
+// SFU and LSU micro-ops count from issue until their result is taken, so a
+// warp never has more than the limit issued and not returned. A micro-op
+// issued and not yet offered on a port is in a collector. Each warp and unit
+// reports its first excess only.
+function automatic void count_limit();
+  uop_t u;
+  int   w;
+  if (trace_valid === 1'b1) begin
+    w = int'(trace.warp);
+    if (w == 0 && trace.pc == limit_held_pc && limit_held_issue < 0) limit_held_issue = cycle;
+    if (model.warps[w].prog != null && model.warps[w].prog.has(trace.pc)) begin
+      u = model.warps[w].prog.get(trace.pc);
+      if (u.unit == UNIT_SFU) var_issued[VAR_SFU][w]++;
+      if (u.unit == UNIT_LSU) var_issued[VAR_LSU][w]++;
+      if (u.unit inside {UNIT_ALU, UNIT_FMA, UNIT_SFU, UNIT_LSU}) unit_issued[w]++;
+    end
+  end
+  if (alu_valid === 1'b1) unit_dispatched[int'(alu_disp.warp)]++;
+  if (fma_valid === 1'b1) unit_dispatched[int'(fma_disp.warp)]++;
+  for (int x = 0; x < NUM_WARPS; x++) begin
+    int in_collectors;
+    for (int v = 0; v < 2; v++) begin
+      if (var_issued[v][x] - var_returned[v][x] > VAR_LIMIT && !var_over_limit[v][x]) begin
+        var_over_limit[v][x] = 1'b1;
+        fail($sformatf(
+             "%s: warp %0d has %0d micro-ops issued and %0d results taken",
+             v == VAR_SFU ? "sfu" : "lsu",
+             x,
+             var_issued[v][x],
+             var_returned[v][x]
+             ));
+      end
+    end
+    in_collectors = unit_issued[x] - unit_dispatched[x] - var_offered[VAR_SFU][x]
+        - var_offered[VAR_LSU][x];
+    if (in_collectors > collector_peak[x]) collector_peak[x] = in_collectors;
   end
 endfunction
 
@@ -98,6 +158,7 @@ function automatic void count_var(int u, logic valid, logic ready, disp_t d, log
     w = int'(r.warp);
     var_returned[u][w]++;
     var_last_return[u][w] = cycle;
+    if (var_first_return[u][w] < 0) var_first_return[u][w] = cycle;
   end
 endfunction
 
@@ -124,6 +185,7 @@ function automatic void sample_status();
             sfu_result);
   count_var(VAR_LSU, lsu_valid, lsu_ready, lsu_disp, lsu_result_valid, lsu_result_ready,
             lsu_result);
+  if (limit_watch) count_limit();
 endfunction
 
 function automatic longint mark_cycle(port_mark_t marks[$], int w, int unsigned pc);
@@ -544,14 +606,17 @@ endfunction
 
 // Warp 0 fills the SFU and warp 1 the LSU with 64 micro-ops that take no
 // scoreboard entry, while warps 2 and 3 work through both units. Warp u is
-// the one held on unit u, so the counters index both by u.
+// the one held on unit u, so the counters index both by u. The 64th waits
+// at issue, so neither it nor the EXIT behind it issues while the warp is held.
 task automatic test_outstanding_limit();
   localparam int HELD = VAR_LIMIT + 1;
   cws_builder b;
-  longint start, taken;
+  longint start, taken, issued;
   int held_ops[2];
+  int unsigned held_pc[2];
   string unit;
   status_watch = 1'b1;
+  limit_watch = 1'b1;
   sfu_port.lat_min = 1;
   sfu_port.lat_max = 6;
   sfu_port.hold_warp = 0;
@@ -566,9 +631,9 @@ task automatic test_outstanding_limit();
   prologue(b, 0, 4);
   for (int i = 0; i < HELD; i++) begin
     case (i % 3)
-      0: void'(b.emit(make_op(UNIT_SFU, SFU_MIX, -1, ZERO_REG, -1, -1, i)));
-      1: void'(b.emit(make_op(UNIT_SFU, SFU_POPC, ZERO_REG, 2)));
-      default: void'(b.emit(make_op(UNIT_SFU, 7, -1, -1, -1, -1, i)));
+      0: held_pc[0] = b.emit(make_op(UNIT_SFU, SFU_MIX, -1, ZERO_REG, -1, -1, i));
+      1: held_pc[0] = b.emit(make_op(UNIT_SFU, SFU_POPC, ZERO_REG, 2));
+      default: held_pc[0] = b.emit(make_op(UNIT_SFU, 7, -1, -1, -1, -1, i));
     endcase
   end
   void'(b.exit_op());
@@ -579,9 +644,9 @@ task automatic test_outstanding_limit();
   prologue(b, 1, 4);
   for (int i = 0; i < HELD; i++) begin
     case (i % 3)
-      0: void'(b.store(1, 2, 32 * i));
-      1: void'(b.load(ZERO_REG, 1, 32 * i));
-      default: void'(b.emit(make_op(UNIT_LSU, 7, -1, -1, -1, -1, i)));
+      0: held_pc[1] = b.store(1, 2, 32 * i);
+      1: held_pc[1] = b.load(ZERO_REG, 1, 32 * i);
+      default: held_pc[1] = b.emit(make_op(UNIT_LSU, 7, -1, -1, -1, -1, i));
     endcase
   end
   void'(b.exit_op());
@@ -618,30 +683,30 @@ task automatic test_outstanding_limit();
            var_returned[w][w],
            VAR_LIMIT
            ));
-    if (model.warps[w].issue_count != held_ops[w])
+    if (model.warps[w].issue_count != held_ops[w] - 2 || model.warps[w].pc != held_pc[w])
       fail($sformatf(
-           "%s: warp %0d issued %0d of its %0d micro-ops while held",
+           "%s: warp %0d issued %0d of its %0d micro-ops up to pc %0d while held, expected all but the 64th at pc %0d and the EXIT",
            unit,
            w,
            model.warps[w].issue_count,
-           held_ops[w]
+           held_ops[w],
+           model.warps[w].pc,
+           held_pc[w]
            ));
   end
 
-  // One result back lets the 64th go
+  // One result back in cycle T: the 64th issues in T + 3 and is offered in T + 6
   // Should it stay, we return up to three more so the log shows how many it took.
   for (int w = 0; w < 2; w++) begin
-    unit  = w == VAR_SFU ? "sfu" : "lsu";
-    taken = -1;
+    unit = w == VAR_SFU ? "sfu" : "lsu";
     for (int k = 0; k < 4 && var_offered[w][w] < HELD; k++) begin
       if (w == VAR_SFU) sfu_port.inflight[0][0].ready_at = cycle;
       else lsu_port.inflight[1][0].ready_at = cycle;
       start = cycle;
-      while (var_offered[w][w] < HELD && cycle - start < 100) begin
-        @(negedge clk);
-        if (taken < 0 && var_returned[w][w] > 0) taken = var_last_return[w][w];
-      end
+      while (var_offered[w][w] < HELD && cycle - start < 100) @(negedge clk);
     end
+    taken  = var_first_return[w][w];
+    issued = mark_cycle(trace_marks, w, held_pc[w]);
     if (var_offered[w][w] < HELD)
       fail($sformatf(
            "%s: warp %0d never offered its 64th micro-op, %0d results taken",
@@ -649,21 +714,23 @@ task automatic test_outstanding_limit();
            w,
            var_returned[w][w]
            ));
-    else if (var_returned[w][w] != 1 || var_last_offer[w][w] <= taken)
+    else if (var_returned[w][w] != 1 || issued != taken + 3 || var_last_offer[w][w] != taken + 6)
       fail($sformatf(
-           "%s: warp %0d offered its 64th micro-op in cycle %0d after %0d results, the first taken in %0d",
+           "%s: warp %0d issued its 64th micro-op in cycle %0d and offered it in %0d after %0d results, the first taken in %0d",
            unit,
            w,
+           issued,
            var_last_offer[w][w],
            var_returned[w][w],
            taken
            ));
     else
       $display(
-          "INFO %s: warp %0d result taken in cycle %0d, 64th offered in %0d",
+          "INFO %s: warp %0d result taken in cycle %0d, 64th issued in %0d and offered in %0d",
           unit,
           w,
           taken,
+          issued,
           var_last_offer[w][w]
       );
   end
@@ -671,6 +738,131 @@ task automatic test_outstanding_limit();
   release_port(sfu_port);
   release_port(lsu_port);
   final_checks();
+  limit_watch  = 1'b0;
+  status_watch = 1'b0;
+endtask
+
+// Warp 0 runs LSU micro-ops with no destination behind an LSU that takes
+// them and returns none of them, while warps 1 to 15 run ALU work. Its 64th
+// LSU micro-op must wait at issue, so none of its micro-ops sits in a
+// collector while it is held, and the other warps never lack a collector.
+// Greedy-then-oldest would leave the youngest warps without a turn, so the
+// test runs under loose round-robin, where every ready warp must issue.
+localparam int LIMIT_EXTRA = 24;
+localparam int LIMIT_WINDOW = 2000;
+
+task automatic test_lsu_limit_at_issue();
+  cws_builder b;
+  logic [31:0] value[NUM_CNT];
+  longint at[NUM_CNT];
+  longint start, issued[NUM_WARPS], taken;
+  int unsigned next_pc;
+  int peak;
+  status_watch = 1'b1;
+  limit_watch = 1'b1;
+  limit_held_pc = '1;
+  limit_held_issue = -1;
+  lsu_port.lat_min = 1;
+  lsu_port.lat_max = 4;
+  lsu_port.hold_warp = 0;
+  lsu_port.hold_cycles = HOLD;
+  start_clean();
+  apb_write(ADDR_POLICY, 1);
+
+  // Every fourth LSU micro-op has an ALU micro-op without destination behind it
+  b = new();
+  prologue(b, 0, 4);
+  for (int i = 0; i < VAR_LIMIT + LIMIT_EXTRA; i++) begin
+    int unsigned at_pc;
+    case (i % 3)
+      0: at_pc = b.store(1, 2, 32 * i);
+      1: at_pc = b.load(ZERO_REG, 1, 32 * i);
+      default: at_pc = b.emit(make_op(UNIT_LSU, 7, -1, -1, -1, -1, i));
+    endcase
+    if (i == VAR_LIMIT) limit_held_pc = at_pc;
+    if (i == VAR_LIMIT + 1) next_pc = at_pc;
+    if (i % 4 == 3) void'(b.emit(free_op(i)));
+  end
+  void'(b.exit_op());
+  launch(0, b.prog);
+  for (int w = 1; w < NUM_WARPS; w++) launch(w, perf_kernel(w, 0, 600));
+
+  // From the cycle after the 63rd is offered, none of warp 0 is in a collector
+  start = cycle;
+  while (var_offered[VAR_LSU][0] < VAR_LIMIT) begin
+    wait_limit(start, 5000, "warp 0 never offered 63 LSU micro-ops");
+  end
+  for (int w = 0; w < NUM_WARPS; w++) begin
+    issued[w] = trace_count_warp[w];
+    collector_peak[w] = 0;
+  end
+  apb_write(ADDR_COUNTER_CTRL, 1);
+  wait_cycles(LIMIT_WINDOW);
+  read_counters(value, at);
+  peak = collector_peak[0];
+  $display("INFO lsu limit: warp 0 held at pc %0d with %0d LSU micro-ops issued, %0d in the LSU",
+           model.warps[0].pc, var_issued[VAR_LSU][0], lsu_port.inflight[0].size());
+  $display(
+      "INFO lsu limit: at most %0d of warp 0 in collectors, %0d issues in %0d cycles, STALL_COUNT[4] %0d",
+      peak, value[CNT_ISSUE], value[CNT_CYCLE], value[STALL_COLLECTOR]);
+  if (model.warps[0].pc != limit_held_pc || var_issued[VAR_LSU][0] != VAR_LIMIT)
+    fail($sformatf(
+         "lsu: warp 0 issued %0d LSU micro-ops up to pc %0d, expected 63 with pc %0d held",
+         var_issued[VAR_LSU][0],
+         model.warps[0].pc,
+         limit_held_pc
+         ));
+  if (peak != 0)
+    fail($sformatf("lsu: up to %0d micro-ops of warp 0 sat in collectors while it was held", peak));
+  if (value[STALL_COLLECTOR] != 0)
+    fail($sformatf(
+         "lsu: %0d cycles charged to a full collector while warp 0 was held", value[STALL_COLLECTOR]
+         ));
+  for (int w = 1; w < NUM_WARPS; w++) begin
+    if (trace_count_warp[w] == issued[w])
+      fail($sformatf("lsu: warp %0d issued nothing while warp 0 was held", w));
+  end
+
+  // Alone and held, the warp charges every cycle to cause 3
+  start = cycle;
+  for (int w = 1; w < NUM_WARPS; w++) begin
+    while (!model.warp_finished(w)) wait_limit(start, 20000, "the ALU warps never finished");
+  end
+  wait_idle(~NUM_WARPS'(1));
+  wait_quiet();
+  expect_stall_phase("warp alone at its LSU limit", STALL_SCOREBOARD);
+
+  // One completion taken in cycle T: the 64th issues in T + 3 and is offered in T + 6
+  apb_write(ADDR_COUNTER_CTRL, 1);
+  lsu_port.inflight[0][0].ready_at = cycle;
+  start = cycle;
+  while (var_offered[VAR_LSU][0] <= VAR_LIMIT || cycle - var_last_offer[VAR_LSU][0] < 20) begin
+    wait_limit(start, 2000, "warp 0 never offered its 64th LSU micro-op");
+  end
+  taken = var_first_return[VAR_LSU][0];
+  $display("INFO lsu limit: completion taken in cycle %0d, 64th issued in %0d and offered in %0d",
+           taken, limit_held_issue, var_last_offer[VAR_LSU][0]);
+  if (var_returned[VAR_LSU][0] != 1 || limit_held_issue != taken + 3
+      || var_last_offer[VAR_LSU][0] != taken + 6)
+    fail($sformatf(
+         "lsu: %0d completions taken, the first in cycle %0d, 64th issued in %0d and offered in %0d, expected T + 3 and T + 6",
+         var_returned[VAR_LSU][0],
+         taken,
+         limit_held_issue,
+         var_last_offer[VAR_LSU][0]
+         ));
+  if (model.warps[0].pc != next_pc || var_issued[VAR_LSU][0] != VAR_LIMIT + 1)
+    fail($sformatf(
+         "lsu: warp 0 issued %0d LSU micro-ops up to pc %0d, expected 64 with pc %0d held",
+         var_issued[VAR_LSU][0],
+         model.warps[0].pc,
+         next_pc
+         ));
+  expect_exact("64th freed by one completion", 2, 1, -1, STALL_SCOREBOARD);
+
+  release_port(lsu_port);
+  final_checks();
+  limit_watch  = 1'b0;
   status_watch = 1'b0;
 endtask
 
@@ -694,6 +886,14 @@ initial begin
   wait (tests_started);
   if (test_name == "sfu_lsu_outstanding_limit") begin
     test_outstanding_limit();
+    end_test();
+  end
+end
+
+initial begin
+  wait (tests_started);
+  if (test_name == "lsu_limit_held_at_issue") begin
+    test_lsu_limit_at_issue();
     end_test();
   end
 end
