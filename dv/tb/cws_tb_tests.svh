@@ -1501,6 +1501,134 @@ task automatic test_perf_mixed();
   final_checks();
 endtask
 
+// Divergent kernel: rounds of a loop whose lanes leave after 4 to 19
+// iterations, with two short if/else regions in its body
+function automatic cws_program divergent_kernel(int w, int rounds);
+  cws_builder b = new();
+  prologue(b, w, 8);
+  for (int k = 0; k < rounds; k++) begin
+    cws_region loop, first, second;
+
+    // R8 trip count of the lane, R10 iteration
+    void'(b.alu(ALU_ADDI, 8, 0, -1, -1, w + 3 * k));
+    void'(b.movi(9, 15));
+    void'(b.alu(ALU_AND, 8, 8, 9));
+    void'(b.alu(ALU_ADDI, 8, 8, -1, -1, 4));
+    void'(b.movi(10, 0));
+    loop = b.loop_begin(0);
+    void'(b.alu(ALU_ADD, 11, 2, 10));
+    void'(b.fma(12, 3, 4, 11));
+    void'(b.alu(ALU_XOR, 13, 5, 10));
+
+    // Odd lanes, then even lanes, take the first region
+    void'(b.alu(ALU_ADD, 14, 0, 10));
+    void'(b.movi(15, 1));
+    void'(b.alu(ALU_AND, 14, 14, 15));
+    first = b.if_begin(14, 1);
+    void'(b.alu(ALU_SUB, 11, 11, 6));
+    void'(b.alu(ALU_OR, 13, 13, 7));
+    b.if_else(first);
+    void'(b.alu(ALU_ADD, 11, 11, 7));
+    void'(b.fma(13, 13, 6, 2));
+    b.if_end(first);
+    void'(b.alu(ALU_ADD, 2, 2, 11));
+    void'(b.alu(ALU_XOR, 3, 3, 13));
+    void'(b.alu(ALU_ADD, 4, 4, 12));
+
+    // Lanes below twice the iteration take the second, all of them from iteration 16
+    void'(b.alu(ALU_ADD, 15, 10, 10));
+    void'(b.alu(ALU_SLT, 14, 0, 15));
+    second = b.if_begin(14, 2);
+    void'(b.alu(ALU_SHL, 5, 5, 14));
+    b.if_else(second);
+    void'(b.alu(ALU_ADD, 5, 5, 3));
+    void'(b.alu(ALU_XOR, 6, 6, 4));
+    b.if_end(second);
+
+    void'(b.alu(ALU_ADDI, 10, 10, -1, -1, 1));
+    void'(b.alu(ALU_SLT, 14, 10, 8));
+    b.loop_end(loop, 14);
+    void'(b.store(1, 2, 32 * k));
+  end
+  b.dump_and_exit(1, 0, 16);
+  return b.prog;
+endfunction
+
+localparam int DIVERGENT_ROUNDS = 5;
+localparam int DIVERGENT_WINDOW = 20000;
+
+// Divergence unit handshake, the one internal probe of the testbench
+// The netlist of a gate-level run has no internal names, so the probe is
+// left out there and the test that needs it fails.
+bit     divergence_window;
+longint divergence_cycles;
+longint divergence_busy;
+longint divergence_waits;
+
+initial begin
+  divergence_window = 1'b0;
+  divergence_cycles = 0;
+  divergence_busy   = 0;
+  divergence_waits  = 0;
+end
+
+`ifdef CWS_DIV_BARRIER
+`ifndef CWS_NETLIST_DIVERGENCE
+localparam bit DIVERGENCE_PROBE = 1'b1;
+
+always @(posedge clk) begin
+  if (divergence_window) begin
+    divergence_cycles++;
+    if (!u_dut.ctrl_ready) divergence_busy++;
+    if (u_dut.ctrl_valid && !u_dut.ctrl_ready) divergence_waits++;
+  end
+end
+`else
+localparam bit DIVERGENCE_PROBE = 1'b0;
+`endif
+`else
+localparam bit DIVERGENCE_PROBE = 1'b0;
+`endif
+
+// Issue rate of divergent code on 16 warps; no target
+task automatic test_perf_divergent();
+  longint issued, warp_issued[NUM_WARPS], fewest, most;
+  start_clean();
+  for (int w = 0; w < NUM_WARPS; w++) launch(w, divergent_kernel(w, DIVERGENT_ROUNDS));
+  wait_cycles(50);
+  issued = trace_count;
+  foreach (warp_issued[w]) warp_issued[w] = trace_count_warp[w];
+  divergence_window = 1'b1;
+  wait_cycles(DIVERGENT_WINDOW);
+  divergence_window = 1'b0;
+  issued = trace_count - issued;
+  fewest = DIVERGENT_WINDOW;
+  most = 0;
+  for (int w = 0; w < NUM_WARPS; w++) begin
+    warp_issued[w] = trace_count_warp[w] - warp_issued[w];
+    if (warp_issued[w] < fewest) fewest = warp_issued[w];
+    if (warp_issued[w] > most) most = warp_issued[w];
+    if (model.warps[w].state != MW_ACTIVE && model.warps[w].state != MW_WAITING)
+      fail($sformatf("performance: warp %0d finished before the window ended", w));
+  end
+  $display("INFO divergent: %0d to %0d micro-ops issued per warp in the window", fewest, most);
+  $display("INFO divergent: issued per warp %p", warp_issued);
+  $display("PERF divergent_issue_rate %0.3f (no target)", real'(issued) / real'(DIVERGENT_WINDOW));
+  if (BUILD == DIV_BARRIER) begin
+    if (!DIVERGENCE_PROBE || divergence_cycles != DIVERGENT_WINDOW)
+      fail($sformatf(
+           "performance: the divergence unit probe counted %0d of %0d cycles",
+           divergence_cycles,
+           DIVERGENT_WINDOW
+           ));
+    $display("PERF divergence_unit_busy %0.3f (no target)",
+             real'(divergence_busy) / real'(DIVERGENT_WINDOW));
+    $display("PERF control_waits_on_busy_unit %0.3f (no target)",
+             real'(divergence_waits) / real'(DIVERGENT_WINDOW));
+  end
+  final_checks();
+endtask
+
 // Stall causes, policy timing, warp states, fault and launch status
 
 localparam int HOLD = 1_000_000;
@@ -2136,6 +2264,7 @@ string test_names[] = '{
     "launch_burst",
     "waw_variable_latency",
     "perf_mixed_alu_fma",
+    "perf_divergent",
     "stall_causes",
     "policy_switch_timing",
     "warp_status_states",
@@ -2444,6 +2573,14 @@ initial begin
   wait (tests_started);
   if (test_name == "perf_mixed_alu_fma") begin
     test_perf_mixed();
+    end_test();
+  end
+end
+
+initial begin
+  wait (tests_started);
+  if (test_name == "perf_divergent") begin
+    test_perf_divergent();
     end_test();
   end
 end
