@@ -419,27 +419,60 @@ Execution units must share the block's reset and must never return a result
 for a dispatch made before a reset, because the block cannot tell such a
 result from a new one.
 
-A warp can have at most 63 SFU micro-ops and at most 63 LSU micro-ops
-outstanding, counted from the first cycle in which the dispatch is offered on
-the port until the block has taken its result. When a warp has 63 of one unit
-outstanding, its next micro-op for that unit waits in its collector, while
-the micro-ops of other warps and for other units dispatch as usual. At every
-cycle, therefore, the number of one warp's dispatches offered on the SFU
-port, less the number of that warp's SFU results taken, is at most 63, and
-the same holds for the LSU. A taken result still counts while it waits in
-the block's result queue, so a held micro-op is offered three cycles after
-the result that frees it is taken, or later when the queue is busy.
+Outstanding limit
+~~~~~~~~~~~~~~~~~
+
+A warp can have at most 63 SFU micro-ops and at most 63 LSU micro-ops in the
+block. Each unit has its own count per warp, and every micro-op of the unit
+is counted, with a destination or without. A micro-op counts from the cycle
+after its issue cycle up to and including the cycle in which its result or
+completion leaves the block's result queue. A result taken in cycle T leaves
+the queue in T + 1 at the earliest. A completion without a destination
+leaves in T + 1 when no older result waits in the queue, and a result with a
+destination waits further for a cycle with no ALU or FMA write and a free
+write-buffer entry in its bank.
+
+The limit holds the micro-op at issue, so it waits in its warp's buffer and
+takes no collector. A warp's SFU micro-op can issue in cycle t + 1 only if
+the warp's SFU count in cycle t, plus one when the warp issues an SFU
+micro-op in cycle t, is below 63, and the same holds for the LSU. A warp
+whose head is held shows cause 3 (scoreboard) in the stall counters. The
+micro-ops of other warps, and the warp's own micro-ops ahead of the held
+one, issue and dispatch as usual. Because a warp issues in program order,
+nothing behind the held micro-op issues either.
+
+As a result, the following bounds hold at every cycle, for each warp and
+for the SFU and the LSU alike.
+
+* The warp's micro-ops of the unit issued so far (``o_trace_valid``), less
+  the warp's results of the unit taken so far, are at most 63.
+* The warp's dispatches offered on the unit's port, less its results taken,
+  are at most 63.
+* The warp's micro-ops of the unit that wait in collectors (issued and not
+  yet offered on the port) number at most 63 less the warp's micro-ops of
+  the unit that have been offered and whose results have not yet left the
+  result queue. A warp with 63 offered and no result taken therefore has
+  none of them in a collector.
+
+Dispatch checks the same limit again and holds a warp's micro-op in its
+collector while the warp has 63 of that unit outstanding from dispatch,
+which the issue rule never lets happen.
 
 For example, take an SFU that keeps ``i_sfu_ready`` high and returns no
 result, and a warp with 64 SFU micro-ops without a destination (micro-ops
 with a destination are held earlier by the scoreboard's eight entries). The
-first 63 are dispatched and the 64th waits in a collector, while other warps
-keep issuing and dispatching through the remaining collectors. When the SFU
-returns one result of the warp in cycle T, with no other result in the
-block, the 64th is offered on the port in cycle T + 3. Note that later
-micro-ops of a held warp still issue into free collectors and wait there, so
-a warp with many more SFU micro-ops can fill every collector, as micro-ops
-for a port that refuses its dispatches can.
+first 63 issue and are dispatched. The 64th stays in the warp's buffer as
+its head, and from the cycle after the 63rd is offered none of the warp's
+micro-ops sits in a collector. Other warps keep issuing and dispatching
+through all eight collectors. When the SFU returns one result of the warp in
+cycle T, with no other result in the block, the result leaves the queue in
+T + 1, the count is 62 in T + 2, the 64th issues in T + 3 and it is offered
+on the port in T + 6 when nothing else conflicts. Cycle T + 2 is charged to
+cause 5 when no other warp issues.
+
+The limit does not stop micro-ops for a port that refuses its dispatches
+from waiting in collectors. Up to eight of them, from one warp or several,
+can fill every collector while the unit keeps its ready low.
 
 Front-end events
 ----------------
@@ -894,7 +927,8 @@ of a write-only register returns 0 without error.
    * - 0x000
      - ``ID``
      - RO
-     - [31:0] 0x43575301
+     - [31:8] block code 0x435753 (``CWS`` in ASCII), [7:4] major release,
+       [3:0] minor release. Release 1.0 reads 0x43575310.
    * - 0x004
      - ``CONFIG``
      - RO
@@ -1031,8 +1065,8 @@ wrap from 0xFFFFFFFF to 0, and ``FAULT_COUNT`` stays at 0xFFFFFFFF.
        resolution.
    * - 3
      - scoreboard
-     - A warp's head is blocked by a dependency, by a full scoreboard or by a
-       fault at issue.
+     - A warp's head is blocked by a dependency, by a full scoreboard, by
+       its unit's outstanding limit or by a fault at issue.
    * - 4
      - collector
      - A head could issue but no collector is free.
@@ -1047,12 +1081,13 @@ either
 
 * it did not issue, and its head was ready, or
 * it issued, and the micro-op behind the head was already in its buffer, was
-  ready counting the scoreboard entries that both need, and had no RAW, WAW
-  or WAR with the issuing micro-op.
+  ready counting the scoreboard entries that both need and counting the
+  issuing micro-op toward the outstanding limit, and had no RAW, WAW or WAR
+  with the issuing micro-op.
 
 A head is ready when its warp is active and the head has no dependency on
-the scoreboard, finds enough free scoreboard entries and has no fault at
-issue. A head that is ready in cycle t without meeting either rule in cycle
+the scoreboard, finds enough free scoreboard entries, is not held by the
+outstanding limit (see Outstanding limit) and has no fault at issue. A head that is ready in cycle t without meeting either rule in cycle
 t - 1 can issue in t + 1 at the earliest. In a cycle t with a collector free
 and some head ready, no micro-op issues, and the cycle is charged to cause 5,
 exactly when no ready head met either rule in cycle t - 1. These are the
@@ -1076,6 +1111,10 @@ other warp issues:
        dependency
      - R + 1
      - R + 2
+   * - An SFU or LSU result that leaves the result queue in cycle Q and
+       brings the warp's count for the head's unit below 63
+     - Q + 1
+     - Q + 2
 
 A RESUME event and a barrier release leave the buffer empty, so the warp's
 next head comes through the first row.
@@ -1168,3 +1207,1077 @@ Requests meeting on one resource
    * - A fill to a warp in the cycle in which it is flushed by a fault or an
        exit
      - The fill is dropped.
+
+Load-store unit
+---------------
+
+The load-store unit (``cws_lsu``) sits on the issue stage's LSU port. It
+takes one warp micro-op at a time with ``NUM_LANES`` lane addresses, serves
+global accesses through an L1 data cache with miss tracking and shared
+accesses from a banked scratchpad (shared memory) with bank-conflict replay,
+and returns exactly one result for every micro-op. Global lines are read from
+and written to the memory side (L2 and interconnect), which is a testbench
+model. Configuration, L1 control, error status and counters sit behind the
+unit's own APB4 slave.
+
+The unit builds and runs without the issue stage. Everything in this section
+is seen at the ports of ``cws_lsu``, with the types of ``cws_pkg`` and
+``cws_lsu_pkg``, and the RTL is not needed to verify the unit.
+
+Clock, reset and sizes
+~~~~~~~~~~~~~~~~~~~~~~
+
+The unit has one clock ``i_clk`` and one synchronous active-low reset
+``i_rst_n``, both shared with the issue stage and the memory side. The define
+that sizes the issue stage sizes the unit too.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Full size
+     - Layout (``CWS_SIZE_LAYOUT``)
+     - Proofs (``CWS_SIZE_PROOF``)
+   * - ``NUM_LANES``
+     - 32
+     - 16
+     - 4
+   * - ``WARP_W`` (warp number width)
+     - 4
+     - 3
+     - 2
+   * - ``LINE_BYTES``
+     - 128
+     - 128
+     - 16
+   * - ``L1_WAYS`` x ``L1_SETS``
+     - 4 x 64 (32 KB)
+     - 4 x 64 (32 KB)
+     - 2 x 2 (64 bytes)
+   * - ``NUM_MSHRS`` x ``MSHR_TARGETS``
+     - 16 x 4
+     - 16 x 4
+     - 2 x 2
+   * - ``PMT_ENTRIES`` (micro-ops held)
+     - 16
+     - 16
+     - 2
+   * - ``MEMQ_ENTRIES`` (memory request queue)
+     - 4
+     - 4
+     - 2
+   * - ``SHARED_BANKS`` x ``SHARED_ROWS`` (32-bit words)
+     - 32 x 256
+     - 16 x 256
+     - 4 x 4
+   * - ``SHARED_BYTES``
+     - 32,768
+     - 16,384
+     - 64
+
+Widths below are given at full size. Addresses are 32 bits.
+``LINE_OFFSET_W`` is log2 ``LINE_BYTES`` (7), ``LINE_ADDR_W`` is 32 -
+``LINE_OFFSET_W`` (25), ``MEM_ID_W`` is the larger of log2 ``NUM_MSHRS`` and
+log2 ``PMT_ENTRIES`` (4), and ``LANE_W`` is log2 ``NUM_LANES`` (5). As in the
+issue stage, the first field listed in a packed struct is the most
+significant.
+
+The top parameter ``COUNTER_W`` (``LSU_COUNTER_W``, 32 by default) sets the
+width of the event counters and of ``ERR_COUNT``, which read zero-extended.
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type or width
+     - Meaning
+   * - ``i_clk``
+     - in
+     - 1
+     - Clock
+   * - ``i_rst_n``
+     - in
+     - 1
+     - Synchronous active-low reset
+   * - ``i_req_valid``
+     - in
+     - 1
+     - A micro-op is offered (the issue stage's ``o_lsu_valid``)
+   * - ``o_req_ready``
+     - out
+     - 1
+     - The unit takes the micro-op (the issue stage's ``i_lsu_ready``)
+   * - ``i_req``
+     - in
+     - ``cws_pkg::disp_t``
+     - Dispatch header (the issue stage's ``o_lsu``)
+   * - ``i_req_operands``
+     - in
+     - ``cws_pkg::operands_t``
+     - Source 0 is the lane address base, source 1 the store data, source 2
+       is ignored (the issue stage's ``o_lsu_operands``)
+   * - ``o_result_valid``
+     - out
+     - 1
+     - A result is offered (the issue stage's ``i_lsu_result_valid``)
+   * - ``i_result_ready``
+     - in
+     - 1
+     - The result is taken (the issue stage's ``o_lsu_result_ready``)
+   * - ``o_result``
+     - out
+     - ``cws_pkg::vres_t``
+     - Result header (the issue stage's ``i_lsu_result``)
+   * - ``o_result_data``
+     - out
+     - ``cws_pkg::row_data_t``
+     - Load data, lane ``l`` in row lane ``l`` (the issue stage's
+       ``i_lsu_result_data``)
+   * - ``o_mem_req_valid``
+     - out
+     - 1
+     - A memory request is offered
+   * - ``i_mem_req_ready``
+     - in
+     - 1
+     - The memory side takes the request
+   * - ``o_mem_req``
+     - out
+     - ``mem_req_t``
+     - Line read or line write
+   * - ``i_mem_resp_valid``
+     - in
+     - 1
+     - A memory response is offered
+   * - ``o_mem_resp_ready``
+     - out
+     - 1
+     - The unit takes the response
+   * - ``i_mem_resp``
+     - in
+     - ``mem_resp_t``
+     - Read data or write acknowledge
+   * - ``o_error_valid``
+     - out
+     - 1
+     - An error event this cycle
+   * - ``o_error``
+     - out
+     - ``lsu_error_t``
+     - The error event
+   * - ``i_psel``, ``i_penable``, ``i_pwrite``
+     - in
+     - 1
+     - APB4 control
+   * - ``i_paddr``
+     - in
+     - 12
+     - APB4 byte address
+   * - ``i_pwdata``
+     - in
+     - 32
+     - APB4 write data
+   * - ``i_pstrb``
+     - in
+     - 4
+     - APB4 write strobes
+   * - ``i_pprot``
+     - in
+     - 3
+     - APB4 protection, ignored
+   * - ``o_pready``
+     - out
+     - 1
+     - APB4 ready
+   * - ``o_prdata``
+     - out
+     - 32
+     - APB4 read data
+   * - ``o_pslverr``
+     - out
+     - 1
+     - APB4 error
+
+The request and result ports have the types of the issue stage's LSU port,
+so the unit connects to ``cws_top`` signal for signal.
+
+A handshake transfers in a cycle in which valid and ready are both high. Once
+the unit raises ``o_result_valid`` or ``o_mem_req_valid`` it keeps the valid
+and the payload unchanged until the transfer or a reset. The issue stage does the same
+on the request port and the memory side on the response port. The unit's
+``o_req_ready`` and ``o_mem_resp_ready`` depend only on registered state and
+``i_rst_n``, never on another input in the same cycle. The error event has no
+ready and carries one event in every cycle in which ``o_error_valid`` is
+high.
+
+Micro-op fields
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Use in the unit
+   * - ``i_req.warp``
+     - Returned in the result and in the error event
+   * - ``i_req.opcode``
+     - Operation, from the opcode table below
+   * - ``i_req.imm``
+     - Added to every lane's address base
+   * - ``i_req.dst_en``, ``i_req.dst``
+     - Returned unchanged in the result
+   * - ``i_req.mask``
+     - Active lanes. Only these lanes access memory. Returned unchanged in
+       the result.
+   * - ``i_req.pc``
+     - Returned in the error event and ``ERR_PC``
+   * - ``i_req_operands[0][l]``
+     - Address base of lane ``l``
+   * - ``i_req_operands[1][l]``
+     - Store data of lane ``l``
+   * - ``i_req_operands[2]``
+     - Ignored
+
+Opcodes
+~~~~~~~
+
+The opcode's bits [1:0] give the access size (0 for 8 bits, 1 for 16, 2 for
+32), bit 2 asks for sign extension, bit 3 marks a store, bit 4 the shared
+space and bit 5 a bypass load (LD.CG). Only the 21 values below are valid.
+Every other value is an unknown opcode.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Opcode
+     - Value
+     - Operation
+     - Space
+     - Size
+   * - ``LSU_LD_U8``
+     - 0x00
+     - LD.U8, zero-extended load
+     - global
+     - 8
+   * - ``LSU_LD_U16``
+     - 0x01
+     - LD.U16, zero-extended load
+     - global
+     - 16
+   * - ``LSU_LD_32``
+     - 0x02
+     - LD.32
+     - global
+     - 32
+   * - ``LSU_LD_S8``
+     - 0x04
+     - LD.S8, sign-extended load
+     - global
+     - 8
+   * - ``LSU_LD_S16``
+     - 0x05
+     - LD.S16, sign-extended load
+     - global
+     - 16
+   * - ``LSU_ST_8``
+     - 0x08
+     - ST.8
+     - global
+     - 8
+   * - ``LSU_ST_16``
+     - 0x09
+     - ST.16
+     - global
+     - 16
+   * - ``LSU_ST_32``
+     - 0x0A
+     - ST.32
+     - global
+     - 32
+   * - ``LSU_LDS_U8``
+     - 0x10
+     - LD.U8
+     - shared
+     - 8
+   * - ``LSU_LDS_U16``
+     - 0x11
+     - LD.U16
+     - shared
+     - 16
+   * - ``LSU_LDS_32``
+     - 0x12
+     - LD.32
+     - shared
+     - 32
+   * - ``LSU_LDS_S8``
+     - 0x14
+     - LD.S8
+     - shared
+     - 8
+   * - ``LSU_LDS_S16``
+     - 0x15
+     - LD.S16
+     - shared
+     - 16
+   * - ``LSU_STS_8``
+     - 0x18
+     - ST.8
+     - shared
+     - 8
+   * - ``LSU_STS_16``
+     - 0x19
+     - ST.16
+     - shared
+     - 16
+   * - ``LSU_STS_32``
+     - 0x1A
+     - ST.32
+     - shared
+     - 32
+   * - ``LSU_LDCG_U8``
+     - 0x20
+     - LD.CG.U8, bypass load
+     - global
+     - 8
+   * - ``LSU_LDCG_U16``
+     - 0x21
+     - LD.CG.U16, bypass load
+     - global
+     - 16
+   * - ``LSU_LDCG_32``
+     - 0x22
+     - LD.CG.32, bypass load
+     - global
+     - 32
+   * - ``LSU_LDCG_S8``
+     - 0x24
+     - LD.CG.S8, bypass load
+     - global
+     - 8
+   * - ``LSU_LDCG_S16``
+     - 0x25
+     - LD.CG.S16, bypass load
+     - global
+     - 16
+
+Memory port types
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``mem_req_t`` field
+     - Width
+     - Meaning
+   * - ``write``
+     - 1
+     - 0 for a line read, 1 for a line write
+   * - ``id``
+     - ``MEM_ID_W``
+     - A read's MSHR number, or a write's PMT entry
+   * - ``line``
+     - ``LINE_ADDR_W``
+     - Line address, byte address bits [31:``LINE_OFFSET_W``]
+   * - ``byte_en``
+     - ``LINE_BYTES``
+     - Write: bit ``b`` enables byte ``b`` of the line. Read: ignored.
+   * - ``data``
+     - 8 x ``LINE_BYTES``
+     - Write: byte ``b`` of the line in bits [8b+7:8b]. Read: ignored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``mem_resp_t`` field
+     - Width
+     - Meaning
+   * - ``write``
+     - 1
+     - 0 for read data, 1 for a write acknowledge
+   * - ``id``
+     - ``MEM_ID_W``
+     - The id of the request answered
+   * - ``error``
+     - 1
+     - The request failed
+   * - ``data``
+     - 8 x ``LINE_BYTES``
+     - Read data, byte ``b`` of the line in bits [8b+7:8b]. Ignored for a
+       write acknowledge and for an error.
+
+Error event
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``lsu_error_t`` field
+     - Width
+     - Meaning
+   * - ``warp``
+     - ``WARP_W``
+     - Warp of the micro-op
+   * - ``pc``
+     - 32
+     - pc of the micro-op
+   * - ``cause``
+     - 3
+     - First error cause of the micro-op (``lsu_err_e``)
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Value
+     - Raised by
+   * - ``LSU_ERR_NONE``
+     - 0
+     - Never sent
+   * - ``LSU_ERR_MISALIGNED``
+     - 1
+     - A lane address that is not a multiple of the access size
+   * - ``LSU_ERR_RANGE``
+     - 2
+     - A shared lane address at or above ``SHARED_BYTES``
+   * - ``LSU_ERR_OPCODE``
+     - 3
+     - An unknown opcode
+   * - ``LSU_ERR_MEM_READ``
+     - 4
+     - A read response with its error flag set
+   * - ``LSU_ERR_MEM_WRITE``
+     - 5
+     - A write acknowledge with its error flag set
+
+LSU APB4 registers
+~~~~~~~~~~~~~~~~~~
+
+The unit's APB4 slave has its own 12-bit address space and follows the
+conventions of the issue stage's slave. It runs with zero wait states,
+``o_pready`` is 1 outside reset and 0 while ``i_rst_n`` is low, and ``PPROT``
+is ignored. ``o_pslverr`` is raised, and the access has no effect, for an
+unmapped address, an address that is not word aligned, a write to a
+read-only register, and a write with ``PSTRB`` other than ``4'b1111``. A read
+of a write-only register returns 0 without error. Fields not listed read 0
+and ignore writes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - [31:0] 0x43574C10
+   * - 0x004
+     - ``CONFIG``
+     - RW
+     - [0] ``L1_ENABLE`` (reset value 1)
+   * - 0x008
+     - ``INVALIDATE``
+     - WO
+     - [0] write 1 to invalidate the whole L1
+   * - 0x010
+     - ``ERR_STATUS``
+     - RW1C
+     - [0] ``VALID``, a first error is held. [3:1] its cause, [11:8] its
+       warp, [20:16] its lane. Writing 1 to [0] clears ``ERR_STATUS``,
+       ``ERR_PC``, ``ERR_ADDR`` and ``ERR_COUNT``.
+   * - 0x014
+     - ``ERR_PC``
+     - RO
+     - [31:0] pc of the first error
+   * - 0x018
+     - ``ERR_ADDR``
+     - RO
+     - [31:0] byte address of the first error
+   * - 0x01C
+     - ``ERR_COUNT``
+     - RO
+     - Errors after the first, saturating
+   * - 0x020
+     - ``COUNTER_CTRL``
+     - RW
+     - [0] ``ENABLE`` (reset value 1). [1] ``CLEAR``, write 1 to clear every
+       counter, reads 0.
+   * - 0x030
+     - ``UOPS``
+     - RO
+     - Micro-ops accepted
+   * - 0x034
+     - ``LINE_ACCESSES``
+     - RO
+     - Global line accesses, loads and stores
+   * - 0x038
+     - ``HITS``
+     - RO
+     - Global load line accesses that hit the L1
+   * - 0x03C
+     - ``MISSES``
+     - RO
+     - Global load line accesses that allocated an MSHR
+   * - 0x040
+     - ``MERGES``
+     - RO
+     - Global load line accesses merged into a live MSHR
+   * - 0x044
+     - ``MSHR_FULL``
+     - RO
+     - Cycles in which a load line access waited for an MSHR or a target
+   * - 0x048
+     - ``MEM_STALL``
+     - RO
+     - Cycles in which a global line access waited for room in the memory
+       request queue
+   * - 0x04C
+     - ``SHARED_REPLAY``
+     - RO
+     - Shared conflict replay cycles
+
+The warp and lane fields of ``ERR_STATUS`` hold ``WARP_W`` and ``LANE_W``
+bits, zero-extended. The counters from ``UOPS`` to ``SHARED_REPLAY`` and
+``ERR_COUNT`` are ``COUNTER_W`` bits wide. What each counter counts, and when
+the registers change, is given under Errors and Counters below.
+
+Addresses and data
+~~~~~~~~~~~~~~~~~~
+
+Lane ``l``'s byte address is ``src0[l] + imm``, a 32-bit sum that wraps. Only
+the lanes of ``i_req.mask`` access memory. An access of ``s`` bytes at
+address ``a`` covers bytes ``a`` to ``a + s - 1`` and is little-endian, so
+byte ``a + i`` holds bits [8i+7:8i] of the value. A store writes the low
+``s`` bytes of ``src1[l]``. A load returns the value in lane ``l`` of the
+result row, zero-extended for LD.U8, LD.U16 and LD.32, and sign-extended from
+bit 7 or bit 15 for LD.S8 and LD.S16.
+
+A global address is a plain byte address. Its line is
+``a[31:LINE_OFFSET_W]`` (the ``line`` field of a memory request) and its byte
+within the line is the rest, so at full size the line is ``a[31:7]`` and the
+byte ``a[6:0]``, and at the proof size ``a[31:4]`` and ``a[3:0]``. Because
+every access is aligned, no access crosses a line.
+
+Shared memory is a separate space of ``SHARED_BYTES`` bytes, so shared
+address 0x40 and global address 0x40 are different bytes. A shared address
+must be below ``SHARED_BYTES``. Word ``a[31:2]`` lives in bank
+``a[6:2]`` at row ``a[14:7]`` at full size (bank ``a[5:2]`` and row
+``a[13:6]`` at the layout size, bank ``a[3:2]`` and row ``a[5:4]`` at the
+proof size). Its contents are undefined after reset, and software writes a
+shared word before it reads it.
+
+Two active lanes of one store that write the same byte leave the byte of the
+higher-numbered lane, in both spaces. Lanes of one load that read the same
+byte all get it.
+
+A lane faults, does no access and returns 0 in its result lane in the cases
+below. When several apply to a lane, the first in the table is its cause.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Priority
+     - Lane fault
+     - Cause
+   * - 1
+     - The opcode is unknown. Every lane of the mask faults.
+     - ``LSU_ERR_OPCODE``
+   * - 2
+     - A shared address at or above ``SHARED_BYTES``
+     - ``LSU_ERR_RANGE``
+   * - 3
+     - An address that is not a multiple of the access size (2 for 16-bit
+       and 4 for 32-bit accesses)
+     - ``LSU_ERR_MISALIGNED``
+
+The other lanes of the micro-op go ahead, so a store with a faulted lane
+writes the bytes of its other lanes. For example, an LDS.32 with lane 2 at
+0x8002 at full size faults lane 2 with ``LSU_ERR_RANGE``, and an LD.32 with
+``imm`` = 0 and lane 3's base at 0x1006 faults lane 3 with
+``LSU_ERR_MISALIGNED`` while the other lanes load.
+
+Results
+~~~~~~~
+
+Every micro-op the unit takes returns exactly one result, whatever its
+opcode, mask or errors. The header echoes the dispatch: ``warp``, ``dst_en``,
+``dst`` and ``mask`` are returned unchanged, so a store dispatched with
+``dst_en`` = 1 returns ``dst_en`` = 1 too. Lane ``l`` of ``o_result_data``
+holds the loaded value for an active lane of a load that did not fault and
+whose line read did not fail. Every other lane is 0. This covers lanes
+outside the mask, faulted lanes, lanes of a failed line read, and every lane
+of a store or of an unknown opcode. A load with ``dst_en`` = 0 still reads
+memory.
+
+A micro-op completes when all its accesses are done.
+
+* A load completes when each of its lanes has its data or has faulted.
+* A global store completes when every line write of it has been
+  acknowledged by the memory side, and a shared store when its words have
+  been written.
+* A micro-op with no lane to access (an empty mask, every lane faulted or an
+  unknown opcode) completes with no access.
+
+Results are offered in the order in which micro-ops complete, which differs
+from the order of acceptance across warps and within one warp. A hit can
+return ahead of an older miss of the same warp, for example.
+
+The unit holds at most ``PMT_ENTRIES`` micro-ops, each from its acceptance
+until its result is taken. ``o_req_ready`` is low while that many are held,
+and it can also be low while the pipeline behind the port is held.
+
+Memory order
+~~~~~~~~~~~~
+
+The unit performs micro-ops in the order in which it accepts them, across
+warps and within a warp. Every load lane returns what it would return if each
+micro-op were performed whole at its acceptance, one after the other, on a
+flat global memory and a flat shared memory, as long as no other agent writes
+global memory. A store lane writes its bytes in lane order within the
+micro-op, so the higher lane wins on a common byte. This holds whatever the
+L1 holds, whether it is enabled, and in whatever order the memory side
+answers, provided the memory side keeps the per-line order of its contract.
+
+This is the rule the reference model implements, and the usual guarantees
+follow from it.
+
+* A warp's micro-ops are performed in the order received. A load right
+  behind a store of the same warp to the same address returns the stored
+  value, even before the store has completed, and a load ahead of a store
+  returns the old value, even when its result comes later.
+* Across warps, micro-ops meet in acceptance order at every address.
+* A load never returns data older than a store whose completion was returned
+  before the load was offered, because that load is accepted after the
+  store.
+
+Two exceptions apply. A failed line read returns 0 in its lanes and changes
+nothing. A failed write may or may not have changed the bytes it enabled,
+and the memory side decides which.
+
+The L1 is not kept coherent with writes made at the memory side by other
+agents. A load sees such a write for sure only when it is a bypass load
+(LD.CG) accepted after the write was performed, or when it is accepted after
+an ``INVALIDATE`` written after the write (see L1 control below). A normal
+load after an LD.CG of the same line can still hit an older copy in the L1.
+
+Global accesses and the L1
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A global micro-op is split into line accesses, one for each distinct line
+among its accessing lanes (active and not faulted), in the order of the
+lowest lane on each line. For example, an LD.32 with lane ``l`` at
+``0x1000 + 4l`` at full size touches one line, with lane ``l`` at
+``0x1000 + 8l`` it touches two, and with the same address in every lane it
+touches one.
+
+Every load line access does exactly one of the following.
+
+* It hits a valid line of the L1 and makes no request. A bypass load never
+  hits, and no load hits while the L1 is disabled.
+* It merges into a live miss (MSHR) of its line and makes no request. A
+  bypass load never merges, and no load merges into a bypass miss, a miss
+  marked stale, or a miss whose fill has already passed the lookup.
+* It allocates an MSHR and makes one read request with that MSHR's number
+  as its id. Every bypass load line access does this.
+
+The L1 holds ``L1_WAYS`` lines of each set, a line's set being its line
+address modulo ``L1_SETS`` (``a[12:7]`` at full size). An installed fill
+takes a free way of its set if there is one and otherwise replaces a line
+chosen by pseudo-LRU, so up to ``L1_WAYS`` lines of one set stay in the L1
+together. Which line pseudo-LRU replaces is free.
+
+Each MSHR serves up to ``MSHR_TARGETS`` line accesses (its targets), each of
+a different micro-op, of any warp. The returning read data (the fill) gives
+every target its lanes. It is installed in the L1 unless the MSHR was marked
+stale, was a bypass, got an error response, or the L1 is disabled when the
+fill passes the lookup.
+
+A store line access makes one write request with the micro-op's PMT entry
+as its id, the byte enables of every byte written on that line, and the data
+of those bytes. It invalidates the line in the L1 if it is valid there,
+whether the L1 is enabled or not, and marks every live MSHR of the line
+stale. The L1 is write-through with no allocation on a store, so a store
+never makes a read request.
+
+The unit offers memory requests in the order in which their micro-ops were
+accepted, and a micro-op's own requests in the order of its line accesses.
+Counted from a reset, or from a counter clear on an idle unit, with the
+counters enabled throughout, the requests and the counters therefore
+satisfy these relations.
+
+* Read requests equal ``MISSES``, and write requests equal the store line
+  accesses.
+* ``LINE_ACCESSES`` equals ``HITS`` + ``MISSES`` + ``MERGES`` + write
+  requests.
+
+Shared accesses
+~~~~~~~~~~~~~~~
+
+A shared micro-op is served in one or more accesses, one per cycle. In each
+access, every bank serves the word (row) of its lowest-numbered remaining
+lane, together with every other remaining lane on that bank and row. The
+remaining lanes of the bank wait for a later access. The micro-op therefore
+takes ``k`` accesses, where ``k`` is the largest number of distinct rows
+that its accessing lanes use in one bank, and none when no lane accesses
+memory.
+
+For example, 32 lanes that read one word are served in one access
+(broadcast). Lanes reading the addresses ``128 * l`` all use bank 0 in 32
+distinct rows and take 32 accesses. Lanes 0 and 2 reading 0x0 and lane 1
+reading 0x80 take two accesses, the first for lanes 0 and 2 and every other
+bank, the second for lane 1.
+
+Lanes of one store that write one word are written in the same access, with
+the higher lane's byte on a common byte. A shared store of 8 or 16 bits is a
+read-modify-write of its words, which holds the pipeline one more cycle per
+access. A following access to the same word, of any warp, sees the written
+word.
+
+Memory side
+~~~~~~~~~~~
+
+The memory side is a testbench model, and it must keep this contract.
+
+* It may hold ``i_mem_req_ready`` low in any cycle.
+* It performs the requests to one line in the order in which it takes them.
+  Requests to different lines may be performed in any order.
+* It answers every request it takes exactly once, no earlier than the cycle
+  after it took it, and in any order. A read is answered with ``write`` = 0
+  and a write with ``write`` = 1, each with the request's ``id``.
+* A read response carries the whole line. A write acknowledge means that the
+  write has been performed for every agent of the memory side.
+* It sets ``error`` on a response when the request failed. A failed read
+  returns no data.
+* It shares the unit's reset. While ``i_rst_n`` is low it takes no request
+  and offers no response, and it never answers a request taken before a
+  reset.
+
+The unit keeps these rules on ids.
+
+* A read's id is its MSHR number, from 0 to ``NUM_MSHRS`` - 1. The unit
+  never reuses it before the read's response has been taken, so at most one
+  read per id is outstanding. Two reads of one line can be outstanding under
+  different ids.
+* A write's id is its micro-op's PMT entry, from 0 to ``PMT_ENTRIES`` - 1. A
+  store micro-op makes one write per line, so several writes with one id can
+  be outstanding, and their acknowledges need not be told apart. The id is
+  reused only after every acknowledge of the earlier micro-op has been taken.
+
+The unit takes every response within a bounded time whatever its other ports
+do. With ``i_mem_req_ready`` and ``i_result_ready`` held low, every response
+offered is still taken. A response whose id and kind match no outstanding
+request breaks the contract, and the unit's behaviour is then undefined.
+
+Errors
+~~~~~~
+
+An error never stops a micro-op, which still returns exactly one result.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Unknown opcode, shared address out of range, misaligned address
+     - The lane faults as described under Addresses and data.
+   * - A read response with ``error`` set
+     - Every lane of every micro-op waiting for that read (all its MSHR
+       targets) returns 0. The line is not installed. Each of those
+       micro-ops records ``LSU_ERR_MEM_READ``.
+   * - A write acknowledge with ``error`` set
+     - The micro-op records ``LSU_ERR_MEM_WRITE``. The store completes as
+       usual, and the unit does nothing else.
+
+Each micro-op keeps one error record (cause, lane and address), written by
+its first error.
+
+* If any lane faulted, the record holds the lowest faulted lane, its cause
+  and its address. A lane fault is always first, because it is found before
+  any access.
+* Otherwise the first failed read holds the record, in the order in which
+  the unit took the responses. The lane is the micro-op's lowest lane on
+  that line and the address is the line's first byte.
+* For a failed write, the lane is the micro-op's lowest accessing lane and
+  the address is the first byte of that lane's line, which is the
+  micro-op's first line write. The acknowledge does not say which line
+  failed.
+* An unknown opcode with an empty mask is still an error, recorded with
+  lane 0 and lane 0's address.
+
+A micro-op with an error raises exactly one error event, in the cycle in
+which its result is taken. ``o_error_valid`` is then high for that one
+cycle, and ``o_error`` holds the micro-op's warp, pc and recorded cause.
+``o_error`` has no meaning while ``o_error_valid`` is low.
+Because one result is taken per cycle at most, error events never meet, and
+a micro-op with errors in several lanes or lines still raises one event.
+The issue stage has no input for LSU errors, so the integrator decides what
+an error does to the warp.
+
+The error registers record events. An event in cycle ``E`` shows in the
+registers from cycle ``E + 1``. If ``ERR_STATUS.VALID`` is 0, the event
+becomes the first error, and ``ERR_STATUS`` (cause, warp, lane),
+``ERR_PC`` and ``ERR_ADDR`` take the micro-op's record while ``ERR_COUNT``
+stays 0. Otherwise only ``ERR_COUNT`` rises by one, and it stays at all
+ones once there. Writing 1 to ``ERR_STATUS[0]`` clears all
+four registers to 0 from the cycle after the access phase. An event in the
+cycle of that access phase becomes the first error of the new record.
+
+L1 control
+~~~~~~~~~~
+
+A write to ``CONFIG`` or ``INVALIDATE`` takes effect in the cycle after its
+access phase. Micro-ops accepted in or before the access-phase cycle can
+see the L1 either way, and micro-ops accepted later see the new state.
+
+Writing 1 to ``INVALIDATE[0]`` clears every valid bit of the L1 and marks
+every live MSHR stale, so that no later load merges into it and its data is
+not installed. The MSHR's own targets still get its data. Every load
+accepted after the access-phase cycle therefore returns data that the memory
+side read after that cycle. A fill that would be installed in the cycle of
+the invalidate is not left valid.
+
+Writing 0 to ``CONFIG.L1_ENABLE`` disables the L1. From then on no load
+hits and no line is installed, while loads still merge into live MSHRs and
+allocate new ones. The lines already held stay valid, stores keep
+invalidating them, and they hit again once the L1 is enabled. Because a load
+can merge into a miss made before the disable, disabling alone does not
+make loads see writes of other agents. ``INVALIDATE`` does. A fill whose
+line is already valid in the L1 (after a disable and enable) replaces that
+copy, so a line is never held twice.
+
+The L1 is enabled and empty after reset.
+
+Counters
+~~~~~~~~
+
+While ``COUNTER_CTRL.ENABLE`` is 1 every counter counts the events below,
+and while it is 0 every counter holds. Writing 1 to ``COUNTER_CTRL[1]``
+clears every counter. A clear takes effect in the cycle of its access
+phase, so the counters read 0 from the next cycle and events in that cycle
+are not counted. A change of ``ENABLE`` takes effect from the cycle after
+the access phase. The counters wrap from all ones to 0. ``ERR_COUNT`` is not
+an event counter, and ``COUNTER_CTRL`` does not affect it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter
+     - Adds one for
+   * - ``UOPS``
+     - Every micro-op accepted, in its accept cycle, whatever its opcode,
+       mask or errors
+   * - ``LINE_ACCESSES``
+     - Every global line access, load (bypass included) or store, once, when
+       it passes the L1 lookup
+   * - ``HITS``
+     - Every global load line access that hits the L1
+   * - ``MISSES``
+     - Every global load line access that allocates an MSHR, bypass loads
+       included
+   * - ``MERGES``
+     - Every global load line access that merges into a live MSHR
+   * - ``MSHR_FULL``
+     - Every cycle in which a load line access waits at the L1 lookup for
+       an MSHR, either because the live MSHR of its line has no free target
+       or because it needs a new MSHR and none is free
+   * - ``MEM_STALL``
+     - Every cycle in which a global line access waits at the L1 lookup for
+       room in the memory request queue, and not for an MSHR
+   * - ``SHARED_REPLAY``
+     - Every shared access after the first of its micro-op, so a micro-op
+       with ``k`` accesses adds ``k`` - 1
+
+Each cycle adds at most one to ``MSHR_FULL`` and ``MEM_STALL`` together. A
+cycle in which an access waits only because a fill takes its slot at the
+lookup counts in neither. Once every result has been taken, the counters
+include every access of every micro-op accepted before. ``UOPS``,
+``LINE_ACCESSES`` and ``SHARED_REPLAY`` follow from the micro-ops alone.
+``HITS``, ``MISSES`` and ``MERGES`` also depend on what the L1 holds and on
+when responses come, and ``MSHR_FULL`` and ``MEM_STALL`` on timing.
+
+LSU reset
+~~~~~~~~~
+
+The unit has one clock domain, shared with the issue stage and the memory
+side, and one reset, which all three must share. The unit is never reset
+alone, because the issue stage would wait for ever for the results that the
+reset drops.
+
+While ``i_rst_n`` is low, ``o_req_ready``, ``o_mem_resp_ready`` and
+``o_pready`` are low and ``o_error_valid`` is low. ``o_result_valid`` and
+``o_mem_req_valid`` are low from the first clock edge in reset. The issue
+stage holds ``i_result_ready`` low and the memory side holds
+``i_mem_req_ready`` low during reset, so no transfer happens on any port. A
+reset can come in any cycle, in the middle of traffic included.
+
+A reset drops every micro-op, access, miss, fill and result in flight, and
+no result is ever returned for a micro-op accepted before it. Every L1 line
+becomes invalid and every MSHR and PMT entry free. ``CONFIG.L1_ENABLE`` and
+``COUNTER_CTRL.ENABLE`` return to 1, and the error registers and counters to
+0. The contents of the L1 data array and of shared memory are undefined. A
+write that the memory side took before the reset may or may not have been
+performed.
+
+In the first cycle after reset, ``o_req_ready``, ``o_mem_resp_ready`` and
+``o_pready`` are high. A micro-op offered in that cycle is taken, and an APB
+access is accepted.
+
+Rates and latency
+~~~~~~~~~~~~~~~~~
+
+The tests measure these figures at full size with ``i_result_ready`` and
+``i_mem_req_ready`` held high. An idle unit holds no micro-op.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Target
+   * - Global LD.32 micro-ops whose lanes lie in one line held in the L1,
+       offered back to back
+     - One micro-op per cycle sustained. ``o_req_ready`` stays high and the
+       results come one per cycle.
+   * - Shared loads, and shared ST.32, with at most one row per bank,
+       offered back to back
+     - One micro-op per cycle sustained
+   * - A global micro-op touching ``n`` lines, or a shared micro-op with
+       ``k`` accesses, offered back to back
+     - One micro-op every ``n`` or ``k`` cycles
+   * - A global load touching one line held in the L1, accepted in cycle
+       ``t`` into an idle unit
+     - ``o_result_valid`` in cycle ``t + 7`` at the latest
+   * - Line reads outstanding
+     - With the memory side holding every response, ``NUM_MSHRS`` (16)
+       read requests are offered before any response. A
+       micro-op touching 17 distinct lines makes 16 reads and waits, counting
+       ``MSHR_FULL``.
+   * - Load micro-ops merged into one line read
+     - ``MSHR_TARGETS`` (4). Four load micro-ops to one line make one read,
+       and a fifth waits until that read's fill has passed, counting
+       ``MSHR_FULL``.
+   * - Memory requests
+     - One per cycle. A store micro-op touching ``n`` lines offers its ``n``
+       writes in ``n`` consecutive cycles.
+
+Protocol decisions
+~~~~~~~~~~~~~~~~~~
+
+The table gives the outcome wherever requests meet on one address or
+resource, or says that the order is free. Every outcome keeps the memory
+order rule above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - Two lanes of one store on one byte
+     - The higher-numbered lane's byte is written, in both spaces. Lanes of
+       one store on one line go in one write request with their byte
+       enables merged.
+   * - Two lanes of one load on one byte
+     - Both lanes get the byte. In shared memory they are served in the same
+       access (broadcast).
+   * - A store and a load of one warp to one address, back to back
+     - Performed in acceptance order. The load returns the stored value if
+       it came second and the old value if it came first, whatever order
+       the results come back in.
+   * - Two warps on one line
+     - Performed in acceptance order. Loads merge into one MSHR, up to
+       ``MSHR_TARGETS`` micro-ops, and a further load waits until the read
+       fill has passed and then hits or reads again.
+   * - A store and a read in flight on one line
+     - The store marks the read's MSHR stale. The fill answers only the
+       loads accepted before the store and is not installed. Loads accepted
+       after the store read the line again, and the memory side performs
+       that read after the store's write.
+   * - A store on a line whose fill passes the lookup first
+     - The line is installed, if it may be, and the store then invalidates
+       it.
+   * - A load arriving as its line's fill passes
+     - Free. The load merges if it reaches the lookup first. Otherwise it
+       hits the installed line, or allocates a new MSHR when the fill was
+       not installed. An MSHR takes no merge once its fill has passed, and
+       its number stays reserved until its last target has its data.
+   * - A bypass load and a load of the same line
+     - The bypass load has its own MSHR and read, which no load merges into
+       and whose data is not installed. The other load hits, merges or
+       misses as usual.
+   * - Two reads of one line outstanding (a stale or bypass MSHR and a new
+       one)
+     - Allowed. The memory side answers each by its own id, and only a fill
+       that may be installed is installed.
+   * - A read response with error and merged loads
+     - Every target micro-op gets 0 in its lanes of that line and records
+       ``LSU_ERR_MEM_READ`` unless it has an earlier error. Each raises its
+       own event when its result is taken.
+   * - A lane fault found in one micro-op and a failed read of another in
+       one cycle
+     - Each is kept in its own micro-op's record, and each micro-op raises
+       its event when its result is taken, in different cycles.
+   * - A micro-op with two failed lines, or a lane fault and a failed line
+     - One event. The record holds the lane fault if any, otherwise the
+       failed read taken first.
+   * - ``INVALIDATE`` in mid-traffic
+     - Micro-ops accepted in or before the access-phase cycle may still hit
+       or merge. Later loads see only data read after that cycle. Fills in
+       flight still answer their own targets and are not installed.
+   * - ``CONFIG.L1_ENABLE`` cleared in mid-traffic
+     - Micro-ops accepted in or before the access-phase cycle may still hit.
+       Later loads never hit, and no fill is installed while the L1 is
+       disabled. Loads may still merge into MSHRs made before.
+   * - ``INVALIDATE`` and an install in one cycle
+     - The line is not valid afterwards.
+   * - A fill of a line already valid in the L1
+     - The fill replaces that copy. This happens only when the L1 was
+       disabled while the load missed.
+   * - A shared micro-op with lanes on different rows of one bank
+     - A conflict, served in ``k`` accesses as described under Shared
+       accesses. Broadcast lanes are served together.
+   * - Sub-word shared stores to one word in one micro-op
+     - Written in one access, the higher lane's byte on a common byte.
+   * - Sub-word shared stores to one word in back-to-back micro-ops, of one
+       warp or two
+     - Performed in acceptance order, and each keeps the bytes of the other.
+       A word load right behind them returns both.
+   * - An error event and an ``ERR_STATUS`` clear in one cycle
+     - The event becomes the first error of the new record.
+   * - A counter event and a counter clear in one cycle
+     - The event is not counted.
+   * - A write to ``CONFIG`` or ``INVALIDATE`` and micro-ops in flight
+     - As in the two ``INVALIDATE`` and ``L1_ENABLE`` rows. Which of the
+       micro-ops accepted up to the access phase see the change is free.
+   * - A memory response offered in a reset cycle
+     - Not taken. The memory side must not offer it.
+   * - A micro-op offered in the first cycle after reset
+     - Taken.
+
+The miss-handling rules above were settled with two Murphi models, which
+``make model`` runs (see ``model/README.rst`` for their sizes and what they
+leave out). Three rules of the first plan failed there and were changed.
+
+* A store with the L1 disabled once left a valid line in place, so a load
+  hit old data after the L1 was enabled again. A store now invalidates a
+  valid line of its address whatever ``L1_ENABLE`` holds.
+* A store waiting between the split and the lookup had no pending lane and
+  no write outstanding yet, so it could complete before its write was
+  queued. A micro-op now completes only after its last access has passed
+  the lookup (or when it has none), with no lane pending and no write
+  acknowledge outstanding.
+* An install and an ``INVALIDATE`` in the same cycle left the line valid
+  with data read before the invalidate. The invalidate now wins.
+
+The models also fixed these choices. A load that finds its line's open MSHR
+with every target taken waits at the lookup and is counted in
+``MSHR_FULL``. It never opens a second MSHR for the line. An MSHR takes
+merges until its fill passes the lookup, also while the fill waits in the
+fill buffer, and a fill's targets take their data from the fill itself. A
+write acknowledge with an error keeps its place in the line's order, and the
+unit only records it. A response whose id has nothing outstanding is outside
+the memory side's contract. Each failing case of the models is a directed
+test of the unit's testbench, listed in ``model/findings.rst``.
