@@ -114,8 +114,8 @@ module cws_lsu_agu
   );
 
   // Address add and checks
-  // An unknown opcode faults every active lane. Otherwise a lane faults on
-  // a misaligned address first and on a shared address past the end second.
+  // An unknown opcode faults every active lane. Otherwise a shared address
+  // past the end is the lane's cause before a misaligned address.
   always_comb begin
     for (int l = 0; l < NUM_LANES; l++) begin
       addr[l] = a1_request.base[l] + a1_request.imm;
@@ -131,10 +131,10 @@ module cws_lsu_agu
 
       if (!a1_request.op.valid) begin
         cause[l] = LSU_ERR_OPCODE;
-      end else if (misaligned[l]) begin
-        cause[l] = LSU_ERR_MISALIGNED;
-      end else begin
+      end else if (out_of_range[l]) begin
         cause[l] = LSU_ERR_RANGE;
+      end else begin
+        cause[l] = LSU_ERR_MISALIGNED;
       end
     end
   end

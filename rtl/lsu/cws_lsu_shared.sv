@@ -3,10 +3,10 @@
 // In A2 every bank takes the word of the lowest remaining lane that maps to
 // it, every remaining lane on that word is served, and the other lanes
 // replay in the next cycle, so a k-way conflict takes k cycles. A3 reads or
-// writes the banks. A store that covers only part of a bank's word reads it
-// in A3, merges its bytes in A4 into a one-entry write-back register, and
-// that register writes the bank in the next cycle while A3 is held. Every
-// access reaches A5 as a record of its lanes and the words read.
+// writes the banks. An 8- or 16-bit store reads its words in A3, merges its
+// bytes in A4 into a one-entry write-back register, and that register writes
+// the banks in the next cycle while A3 is held. Every access reaches A5 as a
+// record of its lanes and the words read.
 
 module cws_lsu_shared
   import cws_pkg::*;
@@ -215,12 +215,13 @@ module cws_lsu_shared
   end
 
   // Bank access
-  // A store that covers a bank's whole word writes it here. One that
-  // covers part of it reads the word for the merge, as a load does.
+  // A 32-bit store writes its words here. A narrower one reads them for the
+  // merge, as a load does, even where its lanes cover every byte, so each
+  // of its accesses holds A3 for exactly one cycle.
   always_comb begin
     for (int b = 0; b < SHARED_BANKS; b++) begin
-      a3_write[b] = a3_valid_r && a3_r.op.store && a3_r.bank_en[b] && (a3_r.byte_en[b] == '1);
-      a3_merge[b] = a3_valid_r && a3_r.op.store && a3_r.bank_en[b] && (a3_r.byte_en[b] != '1);
+      a3_write[b] = a3_valid_r && a3_r.op.store && (a3_r.op.size == SIZE_32) && a3_r.bank_en[b];
+      a3_merge[b] = a3_valid_r && a3_r.op.store && (a3_r.op.size != SIZE_32) && a3_r.bank_en[b];
     end
   end
 

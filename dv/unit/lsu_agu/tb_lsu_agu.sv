@@ -175,10 +175,10 @@ module tb_lsu_agu;
       end
       if (!valid) begin
         cause = LSU_ERR_OPCODE;
-      end else if ((addr % ADDR_W'(size_bytes)) != '0) begin
-        cause = LSU_ERR_MISALIGNED;
       end else if (opcode[4] && (addr >= ADDR_W'(SHARED_BYTES))) begin
         cause = LSU_ERR_RANGE;
+      end else if ((addr % ADDR_W'(size_bytes)) != '0) begin
+        cause = LSU_ERR_MISALIGNED;
       end else begin
         cause = LSU_ERR_NONE;
       end

@@ -20,7 +20,7 @@ module tb_lsu_shared;
   // Expected access of the split
   typedef struct {
     bit         last;
-    bit         partial;
+    bit         merge;
     lane_mask_t lanes;
   } access_t;
 
@@ -175,16 +175,9 @@ module tb_lsu_shared;
           end
         end
       end
-      access.lanes   = served;
-      access.partial = 1'b0;
-      if (op.op.store) begin
-        for (int b = 0; b < SHARED_BANKS; b++) begin
-          if (claimed[b] && (bank_bytes[b] != 4'hF)) begin
-            access.partial = 1'b1;
-          end
-        end
-      end
-      remaining   = remaining & ~served;
+      access.lanes = served;
+      access.merge = op.op.store && (op.op.size != SIZE_32);
+      remaining = remaining & ~served;
       access.last = (remaining == '0);
       if (lanes_served > banks_used) begin
         cover_broadcast++;
@@ -274,8 +267,8 @@ module tb_lsu_shared;
   // One clock cycle
   // Inputs change at the falling edge. The expected release, replay and
   // done strobes of this cycle follow from the reference split: one access
-  // a cycle, none in the cycle two after an access that merges a partial
-  // word, and a micro-op without lanes leaves at once.
+  // a cycle, none in the cycle two after an access of an 8- or 16-bit
+  // store, and a micro-op without lanes leaves at once.
   task automatic step();
     bit       expect_ready;
     bit       expect_done;
@@ -321,7 +314,7 @@ module tb_lsu_shared;
         entry.access = access;
         entry.uop = uop;
         pending_queue.push_back(entry);
-        if (access.partial) begin
+        if (access.merge) begin
           blocked_queue.push_back(cycle + HOLD_DELAY);
         end
       end
