@@ -45,6 +45,8 @@ module cws_scheduler
     output logic        [               2:0]                o_stall_cause
 );
 
+  localparam logic [VAR_OUT_W-1:0] VAR_OUT_MAX = VAR_OUT_W'(VAR_OUT_LIMIT);
+
   // Registered state
   logic        [     NUM_WARPS-1:0]                     elig_r;
   logic        [     NUM_WARPS-1:0]                     elig_nxt;
@@ -78,34 +80,33 @@ module cws_scheduler
   logic        [        COLL_W-1:0]                     picked_reuse_coll;
 
   // Outstanding SFU and LSU micro-ops from issue
-  localparam logic [VAR_OUT_W-1:0] VAR_OUT_MAX = VAR_OUT_W'(VAR_OUT_LIMIT);
-  logic [NUM_WARPS-1:0][VAR_OUT_W-1:0] sfu_count_r;
-  logic [NUM_WARPS-1:0][VAR_OUT_W-1:0] sfu_count_nxt;
-  logic [NUM_WARPS-1:0][VAR_OUT_W-1:0] lsu_count_r;
-  logic [NUM_WARPS-1:0][VAR_OUT_W-1:0] lsu_count_nxt;
-  logic [NUM_WARPS-1:0]                head_sfu;
-  logic [NUM_WARPS-1:0]                head_lsu;
-  logic [NUM_WARPS-1:0]                second_sfu;
-  logic [NUM_WARPS-1:0]                second_lsu;
-  logic [NUM_WARPS-1:0]                sfu_full;
-  logic [NUM_WARPS-1:0]                sfu_near;
-  logic [NUM_WARPS-1:0]                lsu_full;
-  logic [NUM_WARPS-1:0]                lsu_near;
-  logic [NUM_WARPS-1:0]                head_held;
-  logic [NUM_WARPS-1:0]                second_held;
+  logic        [     NUM_WARPS-1:0][     VAR_OUT_W-1:0] sfu_count_r;
+  logic        [     NUM_WARPS-1:0][     VAR_OUT_W-1:0] sfu_count_nxt;
+  logic        [     NUM_WARPS-1:0][     VAR_OUT_W-1:0] lsu_count_r;
+  logic        [     NUM_WARPS-1:0][     VAR_OUT_W-1:0] lsu_count_nxt;
+  logic        [     NUM_WARPS-1:0]                     head_sfu;
+  logic        [     NUM_WARPS-1:0]                     head_lsu;
+  logic        [     NUM_WARPS-1:0]                     second_sfu;
+  logic        [     NUM_WARPS-1:0]                     second_lsu;
+  logic        [     NUM_WARPS-1:0]                     sfu_full;
+  logic        [     NUM_WARPS-1:0]                     sfu_near;
+  logic        [     NUM_WARPS-1:0]                     lsu_full;
+  logic        [     NUM_WARPS-1:0]                     lsu_near;
+  logic        [     NUM_WARPS-1:0]                     head_held;
+  logic        [     NUM_WARPS-1:0]                     second_held;
 
   // Eligibility inputs
-  logic [NUM_WARPS-1:0]                head_ok;
-  logic [NUM_WARPS-1:0]                second_ok;
-  logic [NUM_WARPS-1:0]                second_free;
+  logic        [     NUM_WARPS-1:0]                     head_ok;
+  logic        [     NUM_WARPS-1:0]                     second_ok;
+  logic        [     NUM_WARPS-1:0]                     second_free;
 
   // Faults and stalls
-  logic [NUM_WARPS-1:0]                head_fault;
-  logic [NUM_WARPS-1:0]                fault_pick;
-  logic [NUM_WARPS-1:0]                show_wait;
-  logic [NUM_WARPS-1:0]                show_empty;
-  logic [NUM_WARPS-1:0]                show_scoreboard;
-  logic [NUM_WARPS-1:0]                show_ready;
+  logic        [     NUM_WARPS-1:0]                     head_fault;
+  logic        [     NUM_WARPS-1:0]                     fault_pick;
+  logic        [     NUM_WARPS-1:0]                     show_wait;
+  logic        [     NUM_WARPS-1:0]                     show_empty;
+  logic        [     NUM_WARPS-1:0]                     show_scoreboard;
+  logic        [     NUM_WARPS-1:0]                     show_ready;
 
   // Lowest set bit as a one-hot vector
   function automatic logic [NUM_WARPS-1:0] first_warp(input logic [NUM_WARPS-1:0] request);
