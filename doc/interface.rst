@@ -437,9 +437,9 @@ takes no collector. A warp's SFU micro-op can issue in cycle t + 1 only if
 the warp's SFU count in cycle t, plus one when the warp issues an SFU
 micro-op in cycle t, is below 63, and the same holds for the LSU. A warp
 whose head is held shows cause 3 (scoreboard) in the stall counters. The
-micro-ops of other warps, and the warp's own micro-ops ahead of the held
-one, issue and dispatch as usual. Because a warp issues in program order,
-nothing behind the held micro-op issues either.
+micro-ops of other warps issue and dispatch as usual, and so do the warp's
+own micro-ops that issued before the held one. Because a warp issues in
+program order, nothing behind the held micro-op issues either.
 
 As a result, the following bounds hold at every cycle, for each warp and
 for the SFU and the LSU alike.
@@ -471,8 +471,8 @@ on the port in T + 6 when nothing else conflicts. Cycle T + 2 is charged to
 cause 5 when no other warp issues.
 
 The limit does not stop micro-ops for a port that refuses its dispatches
-from waiting in collectors. Up to eight of them, from one warp or several,
-can fill every collector while the unit keeps its ready low.
+from waiting in collectors. While the unit keeps its ready low, such
+micro-ops of one warp or of several can fill every collector.
 
 Front-end events
 ----------------
