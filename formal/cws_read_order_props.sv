@@ -397,7 +397,9 @@ module cws_read_order_props
   );
 
   // Tracked warp, register and write
-  // The warp and register are arbitrary constants. Of the warp's writes to
+  // The warp and register are free inputs held from reset. They are not
+  // flops that keep their own value, because synthesis would fold such a
+  // flop to an unknown constant after bit-blasting. Of the warp's writes to
   // the register, the front end marks at most one with bit 0 of the
   // immediate, which the block passes through untouched. The unit returns
   // bit 0 of every lane as 1 for the marked write and 0 for every other
@@ -611,10 +613,8 @@ module cws_read_order_props
         is_tracked(alu_result_warp, alu_result_dst, track_warp, track_reg);
     fma_marked = fma_pipe_r[FMA_LATENCY-1].mark &&
         is_tracked(fma_result_warp, fma_result_dst, track_warp, track_reg);
-    sfu_marked = sfu_slot.mark &&
-        is_tracked(sfu_slot.warp, sfu_slot.dst, track_warp, track_reg);
-    lsu_marked = lsu_slot.mark &&
-        is_tracked(lsu_slot.warp, lsu_slot.dst, track_warp, track_reg);
+    sfu_marked = sfu_slot.mark && is_tracked(sfu_slot.warp, sfu_slot.dst, track_warp, track_reg);
+    lsu_marked = lsu_slot.mark && is_tracked(lsu_slot.warp, lsu_slot.dst, track_warp, track_reg);
   end
 
   always_comb begin
@@ -806,6 +806,8 @@ module cws_read_order_props
   // Each warp owns ALLOC_STEP registers from the allocation base of its own
   // number, so a warp and register name exactly one bank and row.
   localparam int ALLOC_SHIFT = $clog2(ALLOC_STEP);
+
+  // Sizes of the dispatch's booked slots and the writeback queue
   localparam int RES_DEPTH = FMA_LATENCY + 2;
   localparam int VQ_DEPTH = 4;
   localparam int VQ_PTR_W = $clog2(VQ_DEPTH);
@@ -827,8 +829,8 @@ module cws_read_order_props
 
   function automatic logic placed(input logic [WARP_W-1:0] warp, input logic [REG_W-1:0] reg_num,
                                   input logic [BANK_W-1:0] bank, input logic [ROW_W-1:0] row);
-    placed = (reg_num < REG_W'(ALLOC_STEP)) && (bank == bank_of(warp, reg_num))
-        && (row == row_of(warp, reg_num));
+    placed = (reg_num < REG_W'(ALLOC_STEP)) && (bank == bank_of(warp, reg_num)) &&
+        (row == row_of(warp, reg_num));
   endfunction
 
   function automatic logic operand_placed(input logic [WARP_W-1:0] warp, input operand_t operand);
@@ -871,10 +873,9 @@ module cws_read_order_props
     lanes_hold = ((value ^ marked) & written) == '0;
   endfunction
 
-  function automatic logic lanes_same(input logic [NUM_LANES-1:0] written,
-                                      input logic [NUM_LANES-1:0] marked,
-                                      input logic [NUM_LANES-1:0] other_written,
-                                      input logic [NUM_LANES-1:0] other_marked);
+  function automatic logic lanes_same(
+      input logic [NUM_LANES-1:0] written, input logic [NUM_LANES-1:0] marked,
+      input logic [NUM_LANES-1:0] other_written, input logic [NUM_LANES-1:0] other_marked);
     lanes_same = (written == other_written) && lanes_hold(written, marked, other_marked);
   endfunction
 
@@ -949,36 +950,36 @@ module cws_read_order_props
     end
   end
 
-  logic      [ NUM_COLLECTORS-1:0]                                  coll_fresh;
-  logic      [ NUM_COLLECTORS-1:0][  NUM_SRCS-1:0]                  coll_pending;
-  logic      [ NUM_COLLECTORS-1:0][  NUM_SRCS-1:0]                  coll_arriving;
-  logic      [ NUM_COLLECTORS-1:0][  NUM_SRCS-1:0]                  coll_hit;
-  logic      [ NUM_COLLECTORS-1:0][  NUM_SRCS-1:0]                  coll_clear;
-  logic      [ NUM_COLLECTORS-1:0][  NUM_SRCS-1:0]                  coll_reuse;
-  logic      [ NUM_COLLECTORS-1:0][  NUM_SRCS-1:0][NUM_LANES-1:0]   coll_data;
-  logic      [      NUM_WARPS-1:0][SB_ENTRIES-1:0][    REG_W-1:0]   sb_reg;
-  logic      [      NUM_WARPS-1:0][SB_ENTRIES-1:0]                  sb_write;
-  logic      [      NUM_WARPS-1:0][SB_ENTRIES-1:0][SB_READS_W-1:0]  sb_reads;
-  logic      [      NUM_WARPS-1:0][SB_ENTRIES-1:0][SB_READS_W-1:0]  sb_release;
-  logic      [      NUM_WARPS-1:0]                                  eligible;
-  booking_t  [      RES_DEPTH-1:0]                                  res;
-  logic                                                             fixed_valid;
-  logic      [         WARP_W-1:0]                                  fixed_warp;
-  logic      [          REG_W-1:0]                                  fixed_dst;
-  logic      [         BANK_W-1:0]                                  fixed_bank;
-  logic      [          ROW_W-1:0]                                  fixed_row;
-  logic      [      NUM_LANES-1:0]                                  fixed_mask;
-  logic      [      NUM_LANES-1:0]                                  fixed_data;
-  logic      [       VQ_DEPTH-1:0]                                  vq_dst_en;
-  logic      [       VQ_DEPTH-1:0][    WARP_W-1:0]                  vq_warp;
-  logic      [       VQ_DEPTH-1:0][     REG_W-1:0]                  vq_dst;
-  logic      [       VQ_DEPTH-1:0][    BANK_W-1:0]                  vq_bank;
-  logic      [       VQ_DEPTH-1:0][     ROW_W-1:0]                  vq_row;
-  logic      [       VQ_DEPTH-1:0][ NUM_LANES-1:0]                  vq_mask;
-  logic      [       VQ_DEPTH-1:0][ NUM_LANES-1:0]                  vq_data;
-  logic      [       VQ_PTR_W-1:0]                                  vq_head;
-  logic      [       VQ_PTR_W-1:0]                                  vq_tail;
-  logic      [     VQ_PTR_W:0]                                      vq_count;
+  logic     [NUM_COLLECTORS-1:0]                                 coll_fresh;
+  logic     [NUM_COLLECTORS-1:0][  NUM_SRCS-1:0]                 coll_pending;
+  logic     [NUM_COLLECTORS-1:0][  NUM_SRCS-1:0]                 coll_arriving;
+  logic     [NUM_COLLECTORS-1:0][  NUM_SRCS-1:0]                 coll_hit;
+  logic     [NUM_COLLECTORS-1:0][  NUM_SRCS-1:0]                 coll_clear;
+  logic     [NUM_COLLECTORS-1:0][  NUM_SRCS-1:0]                 coll_reuse;
+  logic     [NUM_COLLECTORS-1:0][  NUM_SRCS-1:0][ NUM_LANES-1:0] coll_data;
+  logic     [     NUM_WARPS-1:0][SB_ENTRIES-1:0][     REG_W-1:0] sb_reg;
+  logic     [     NUM_WARPS-1:0][SB_ENTRIES-1:0]                 sb_write;
+  logic     [     NUM_WARPS-1:0][SB_ENTRIES-1:0][SB_READS_W-1:0] sb_reads;
+  logic     [     NUM_WARPS-1:0][SB_ENTRIES-1:0][SB_READS_W-1:0] sb_release;
+  logic     [     NUM_WARPS-1:0]                                 eligible;
+  booking_t [     RES_DEPTH-1:0]                                 res;
+  logic                                                          fixed_valid;
+  logic     [        WARP_W-1:0]                                 fixed_warp;
+  logic     [         REG_W-1:0]                                 fixed_dst;
+  logic     [        BANK_W-1:0]                                 fixed_bank;
+  logic     [         ROW_W-1:0]                                 fixed_row;
+  logic     [     NUM_LANES-1:0]                                 fixed_mask;
+  logic     [     NUM_LANES-1:0]                                 fixed_data;
+  logic     [      VQ_DEPTH-1:0]                                 vq_dst_en;
+  logic     [      VQ_DEPTH-1:0][    WARP_W-1:0]                 vq_warp;
+  logic     [      VQ_DEPTH-1:0][     REG_W-1:0]                 vq_dst;
+  logic     [      VQ_DEPTH-1:0][    BANK_W-1:0]                 vq_bank;
+  logic     [      VQ_DEPTH-1:0][     ROW_W-1:0]                 vq_row;
+  logic     [      VQ_DEPTH-1:0][ NUM_LANES-1:0]                 vq_mask;
+  logic     [      VQ_DEPTH-1:0][ NUM_LANES-1:0]                 vq_data;
+  logic     [      VQ_PTR_W-1:0]                                 vq_head;
+  logic     [      VQ_PTR_W-1:0]                                 vq_tail;
+  logic     [        VQ_PTR_W:0]                                 vq_count;
 
   assign coll_fresh    = u_collector.fresh_r;
   assign coll_pending  = u_collector.pending_r;
@@ -1103,8 +1104,8 @@ module cws_read_order_props
   always_comb begin
     order_ok = ((second_valid & ~head_valid) == '0)
         && (fifo_valid_r == {second_valid[track_warp], head_valid[track_warp]})
-        && (!fifo_valid_r[0] || (fifo_r[0] == decoded(head_entry[track_warp], track_reg)))
-        && (!fifo_valid_r[1] || (fifo_r[1] == decoded(second_entry[track_warp], track_reg)));
+        && (!fifo_valid_r[0] || (fifo_r[0] == decoded(head_entry[track_warp], track_reg))) &&
+        (!fifo_valid_r[1] || (fifo_r[1] == decoded(second_entry[track_warp], track_reg)));
   end
 
   // Every held operand names the bank and row of its warp and register
@@ -1183,8 +1184,9 @@ module cws_read_order_props
         if (coll_expect_r[c].track != (coll_uop[c].warp == track_warp)) begin
           expect_ok = 1'b0;
         end
-        if (coll_expect_r[c].track
-            && (coll_expect_r[c].reads != decoded(coll_uop[c].entry, track_reg).reads)) begin
+        if (coll_expect_r[c].track && (coll_expect_r[c].reads != decoded(
+                coll_uop[c].entry, track_reg
+            ).reads)) begin
           expect_ok = 1'b0;
         end
       end
@@ -1214,13 +1216,17 @@ module cws_read_order_props
       same   = same && (fma.imm[0] == flight_mark_r) && (fma.mask == flight_mask_r);
     end
     for (int j = 0; j < ALU_LATENCY; j++) begin
-      if (alu_pipe_r[j].valid && is_tracked(alu_pipe_r[j].warp, alu_pipe_r[j].dst, track_warp, track_reg)) begin
+      if (alu_pipe_r[j].valid && is_tracked(
+              alu_pipe_r[j].warp, alu_pipe_r[j].dst, track_warp, track_reg
+          )) begin
         places = places + 1'b1;
         same   = same && (alu_pipe_r[j].mark == flight_mark_r);
       end
     end
     for (int j = 0; j < FMA_LATENCY; j++) begin
-      if (fma_pipe_r[j].valid && is_tracked(fma_pipe_r[j].warp, fma_pipe_r[j].dst, track_warp, track_reg)) begin
+      if (fma_pipe_r[j].valid && is_tracked(
+              fma_pipe_r[j].warp, fma_pipe_r[j].dst, track_warp, track_reg
+          )) begin
         places = places + 1'b1;
         same   = same && (fma_pipe_r[j].mark == flight_mark_r);
       end
@@ -1234,21 +1240,25 @@ module cws_read_order_props
       same   = same && (lsu.imm[0] == flight_mark_r) && (lsu.mask == flight_mask_r);
     end
     for (int s = 0; s < VAR_SLOTS; s++) begin
-      if (sfu_slot_r[s].valid && sfu_slot_r[s].dst_en
-          && is_tracked(sfu_slot_r[s].warp, sfu_slot_r[s].dst, track_warp, track_reg)) begin
+      if (sfu_slot_r[s].valid && sfu_slot_r[s].dst_en && is_tracked(
+              sfu_slot_r[s].warp, sfu_slot_r[s].dst, track_warp, track_reg
+          )) begin
         places = places + 1'b1;
         same   = same && (sfu_slot_r[s].mark == flight_mark_r) && (sfu_slot_r[s].mask == flight_mask_r);
       end
-      if (lsu_slot_r[s].valid && lsu_slot_r[s].dst_en
-          && is_tracked(lsu_slot_r[s].warp, lsu_slot_r[s].dst, track_warp, track_reg)) begin
+      if (lsu_slot_r[s].valid && lsu_slot_r[s].dst_en && is_tracked(
+              lsu_slot_r[s].warp, lsu_slot_r[s].dst, track_warp, track_reg
+          )) begin
         places = places + 1'b1;
         same   = same && (lsu_slot_r[s].mark == flight_mark_r) && (lsu_slot_r[s].mask == flight_mask_r);
       end
     end
     for (int i = 0; i < VQ_DEPTH; i++) begin
-      if (vq_held[i] && vq_dst_en[i] && is_tracked(vq_warp[i], vq_dst[i], track_warp, track_reg)) begin
+      if (vq_held[i] && vq_dst_en[i] && is_tracked(
+              vq_warp[i], vq_dst[i], track_warp, track_reg
+          )) begin
         places = places + 1'b1;
-        same   = same && (vq_mask[i] == flight_mask_r) && (vq_data[i] == {NUM_LANES{flight_mark_r}});
+        same = same && (vq_mask[i] == flight_mask_r) && (vq_data[i] == {NUM_LANES{flight_mark_r}});
       end
     end
     if (fixed_valid && is_tracked(fixed_warp, fixed_dst, track_warp, track_reg)) begin
@@ -1266,9 +1276,9 @@ module cws_read_order_props
   // Program-order writes against the landed value and the write in flight
   always_comb begin
     if (flight_r) begin
-      written_ok = (written_r == (landed_written_r | flight_mask_r))
-          && lanes_hold(flight_mask_r, {NUM_LANES{flight_mark_r}}, marked_r)
-          && lanes_hold(landed_written_r & ~flight_mask_r, landed_marked_r, marked_r);
+      written_ok = (written_r == (landed_written_r | flight_mask_r)) &&
+          lanes_hold(flight_mask_r, {NUM_LANES{flight_mark_r}}, marked_r) &&
+          lanes_hold(landed_written_r & ~flight_mask_r, landed_marked_r, marked_r);
     end else begin
       written_ok = lanes_same(written_r, marked_r, landed_written_r, landed_marked_r);
     end
@@ -1294,9 +1304,9 @@ module cws_read_order_props
     for (int e = 0; e < SB_ENTRIES; e++) begin
       valid[e] = sb_write[track_warp][e] || (sb_reads[track_warp][e] != sb_release[track_warp][e]);
       if (sb_reg[track_warp][e] == track_reg) begin
-        reads_sum       = reads_sum + COUNT_W'(sb_reads[track_warp][e]);
-        release_sum     = release_sum + COUNT_W'(sb_release[track_warp][e]);
-        write_entry     = write_entry || sb_write[track_warp][e];
+        reads_sum = reads_sum + COUNT_W'(sb_reads[track_warp][e]);
+        release_sum = release_sum + COUNT_W'(sb_release[track_warp][e]);
+        write_entry = write_entry || sb_write[track_warp][e];
         t_write_pending = t_write_pending || (sb_write[track_warp][e] && !landing);
         t_reads_pending = t_reads_pending || (sb_reads[track_warp][e] != sb_release[track_warp][e]);
         if (sb_release[track_warp][e] > sb_reads[track_warp][e]) begin
@@ -1346,22 +1356,31 @@ module cws_read_order_props
       for (int k = 0; k < NUM_SRCS; k++) begin
         if (track_slot[c][k]) begin
           if (coll_pending[c][k] || coll_arriving[c][k]) begin
-            if (!lanes_same(coll_expect_r[c].written, coll_expect_r[c].marked, landed_written_r,
-                            landed_marked_r)) begin
+            if (!lanes_same(
+                    coll_expect_r[c].written,
+                    coll_expect_r[c].marked,
+                    landed_written_r,
+                    landed_marked_r
+                )) begin
               data_ok = 1'b0;
             end
-            if (coll_arriving[c][k]
-                && !lanes_hold(landed_written_r, landed_marked_r, lane_bits(bank_data[track_bank]))) begin
+            if (coll_arriving[c][k] && !lanes_hold(
+                    landed_written_r, landed_marked_r, lane_bits(bank_data[track_bank])
+                )) begin
               data_ok = 1'b0;
             end
-          end else if (!lanes_hold(coll_expect_r[c].written, coll_expect_r[c].marked, coll_data[c][k])) begin
+          end else if (!lanes_hold(
+                  coll_expect_r[c].written, coll_expect_r[c].marked, coll_data[c][k]
+              )) begin
             data_ok = 1'b0;
           end
         end
         if (coll_reuse[c][k] && (coll_uop[c].warp == track_warp)
             && (coll_uop[c].entry.src[k].reg_num == track_reg) && !coll_pending[c][k]
             && !coll_arriving[c][k]
-            && !lanes_hold(landed_written_r, landed_marked_r, coll_data[c][k])) begin
+            && !lanes_hold(
+                landed_written_r, landed_marked_r, coll_data[c][k]
+            )) begin
           data_ok = 1'b0;
         end
       end
@@ -1420,8 +1439,9 @@ module cws_read_order_props
       for (int k = 0; k < RES_DEPTH; k++) begin
         count = count + 4'(res[k].valid && (res[k].bank == BANK_W'(b)));
       end
-      if ((4'(booked[b]) != count) || (bank_used[b] != 3'(ones(wbuf_valid[b])))
-          || (4'(bank_used[b]) + 4'(booked[b]) > 4'(WBUF_ENTRIES))) begin
+      if ((4'(booked[b]) != count) || (bank_used[b] != 3'(ones(
+              wbuf_valid[b]
+          ))) || (4'(bank_used[b]) + 4'(booked[b]) > 4'(WBUF_ENTRIES))) begin
         credits_ok = 1'b0;
       end
     end
@@ -1470,8 +1490,10 @@ module cws_read_order_props
   // Every check is asserted in the cycle it describes. Without
   // CWS_READ_ORDER_PART all of them are asserted from reset. With it, every
   // check is assumed for the cycle before and only the checks of that part
-  // are asserted, so the three parts together are one induction step for
-  // all checks and each solver run stays short.
+  // are asserted: part 0 all but two, part 1 and 2 one each, so the three
+  // together are one induction step for all checks and each solver run
+  // stays short. Part 3 asserts them all under the same assumption, for
+  // the bounded trace task.
   typedef enum int {
     CHECK_SCHED,
     CHECK_ORDER,
@@ -1519,7 +1541,7 @@ module cws_read_order_props
     checks[CHECK_RF] = rf_ok;
     checks[CHECK_QUEUE] = queue_ok;
     checks[CHECK_ISSUE_ORDER] = issue_order_ok;
-    checks[CHECK_READ_ORDER]  = port_order_ok == '1;
+    checks[CHECK_READ_ORDER] = port_order_ok == '1;
   end
 
 `ifdef CWS_READ_ORDER_PART
@@ -1534,6 +1556,7 @@ module cws_read_order_props
     case (`CWS_READ_ORDER_PART)
       1: asserted[CHECK_ELIGIBLE] = 1'b1;
       2: asserted[CHECK_SB_READS] = 1'b1;
+      3: asserted = '1;
       default: begin
         asserted                 = '1;
         asserted[CHECK_ELIGIBLE] = 1'b0;

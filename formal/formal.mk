@@ -23,7 +23,9 @@ FORMAL_PROOFS := \
   collector \
   writeback \
   rf_bank \
-  read_order.bmc \
+  read_order.step \
+  read_order.eligible \
+  read_order.reads \
   read_order.cover
 
 formal_file = $(firstword $(subst ., ,$(1)))
