@@ -785,7 +785,8 @@ The block's properties and the proofs that cover them are:
      - Proofs
    * - (1) Every operand read returns the latest earlier write of its warp
        in program order.
-     - ``read_order.bmc`` over the operand path, ``rf_bank`` for one bank
+     - ``read_order.step``, ``read_order.eligible`` and ``read_order.reads``
+       over the operand path, ``rf_bank`` for one bank
    * - (2) Each issued micro-op is dispatched exactly once, and each result
        is written exactly once.
      - ``collector`` and ``writeback``
@@ -819,14 +820,14 @@ in one such run.
      - Assumptions on the inputs
      - Left out
      - Run time
-   * - ``read_order.bmc``
+   * - ``read_order.step``, ``read_order.eligible`` and ``read_order.reads``
      - (1) Every operand of a tracked register, delivered on the ALU, FMA,
        SFU or LSU port, equals the latest earlier write of the tracked warp
        in program order, in every lane written since reset. The warp also
        issues its micro-ops in the order of their fills.
      - micro-op buffers, scheduler, scoreboard, collectors with reuse, bank
        arbiter, both banks with their write buffers, dispatch, writeback
-     - bounded, depth 15
+     - induction, in three parts
      - Reset in the first cycle only. Every warp is active from reset with 8
        registers at allocation base of its own number. Fills go to warps 0
        and 1, with units ALU, FMA, SFU and LSU and registers R0 to R6 and
@@ -837,18 +838,28 @@ in one such run.
        until it is taken.
      - The APB registers, the warp table, launch, exit, faults and flushes,
        the divergence unit and control micro-ops, warps 2 and 3, and lanes
-       not yet written (their launch value is not checked). The depth is
-       below the 22 cycles that a full write buffer with its drain needs.
-     - 219 s
+       not yet written (their launch value is not checked).
+     - 198 s, 71 s and 68 s
+   * - ``read_order.trace``
+     - Every check of the three parts above, from reset, in cycles 10 to
+       12. It adds nothing to the proof and is run by ``make
+       proof-strength`` only, so that a planted bug ends with a trace.
+     - as ``read_order.step``
+     - bounded, depth 13
+     - as ``read_order.step``
+     - Cycles 0 to 9, which the induction covers. On the unchanged design
+       the solver does not finish cycle 10 within the 900 s limit, which is
+       why ``make formal`` leaves the task out.
+     - 61 s with p01, 354 s with p02
    * - ``read_order.cover``
-     - Reachability under the assumptions of ``read_order.bmc``: one trace
+     - Reachability under the assumptions of ``read_order.step``: one trace
        fills a write buffer, drains it empty, and writes a fixed-latency
        result while an older variable-latency result is still out.
-     - as ``read_order.bmc``
+     - as ``read_order.step``
      - covered within depth 22
-     - as ``read_order.bmc``
+     - as ``read_order.step``
      - Only shows the scenario is reachable, proves nothing about it.
-     - 39 s
+     - 55 s
    * - ``rf_bank``
      - (1) for one bank: a read returns the latest earlier write of every
        lane of a tracked row.
@@ -959,14 +970,152 @@ clear the parked mask, the yield exclusion removed, the yield compare
 changed from >= to >, a pc row write that loses the lanes outside the
 group) each made the matching proof fail.
 
-The tracked warp and register of ``read_order.bmc`` are free constants. Of
-that warp's writes to that register the front end marks at most one, in bit
-0 of the immediate, which the block only passes to the port. The units return
-bit 0 of every lane as 1 for the marked write and 0 for every other result.
-A read that returns any write but the expected one, or a value of another
-register, then shows the wrong bit for some choice of the mark. The proof
-drives the issue stage below the warp table, so launch, exit and fault, and
-the reuse invalidation they cause, are left to the tests.
+The tracked warp and register of the read-order proof are free inputs held
+constant from reset. Of that warp's writes to that register the front end
+marks at most one, in bit 0 of the immediate, which the block only passes to
+the port. The units return bit 0 of every lane as 1 for the marked write and
+0 for every other result. A read that returns any write but the expected
+one, or a value of another register, then shows the wrong bit for some
+choice of the mark. The proof drives the issue stage below the warp table, so
+launch, exit and fault, and the reuse invalidation they cause, are left to
+the tests. Since no check reads any data bit but bit 0 of a lane, the model
+is bit-blasted before the proof and the other 31 bits of every lane drop out
+of it. This narrowing is exact and leaves the control logic whole.
+
+The property alone is not inductive, so the harness adds invariants that tie
+the scoreboard, the collectors, the write buffers and the writeback path to
+the tracked register. It keeps two shadows for this: the tracked write in
+flight (there is at most one, since the scoreboard holds back a second
+write of the register) with its issue mask and mark, and the landed value,
+which follows the register-file writes of the tracked register. The checks
+are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Check
+     - Holds in every cycle after reset
+   * - ``a_sched``
+     - The last issuer is at most one warp, and the warp age keeps its reset
+       order (there are no launches).
+   * - ``a_order``
+     - A second buffer entry never stands alone, and the tracked warp's two
+       entries match the harness's mirror of its fills.
+   * - ``a_placed``
+     - Every operand in the buffers, collectors, booked slots, the
+       fixed-result stage and the writeback queue names the bank and row of
+       its warp and register, and every destination on a variable-latency
+       port or in a unit slot is below R8.
+   * - ``a_slots``
+     - A slot is pending, arriving or a reuse hit only in a busy collector
+       and only when it reads a register, and at most one of the three. A
+       reuse copy reads a register and a zero slot does not.
+   * - ``a_expect``
+     - The expectation kept with a busy collector belongs to its micro-op.
+   * - ``a_flight``
+     - The tracked write in flight sits in exactly one place (a collector,
+       a port, an ALU or FMA stage, an SFU or LSU slot, the writeback queue
+       or the fixed-result stage), with its issue mask and mark, and its
+       booked slot has the same mask.
+   * - ``a_written``
+     - The program-order shadow equals the landed value with the write in
+       flight applied.
+   * - ``a_sb_write``
+     - The scoreboard holds a pending write of the tracked register exactly
+       while a tracked write is in flight.
+   * - ``a_sb_unique``
+     - No register of the tracked warp has two valid scoreboard entries.
+   * - ``a_sb_reads``
+     - The pending-read count of the tracked register equals its live slots
+       in the collectors plus the reads released in the cycle before, and
+       its release count equals those released reads.
+   * - ``a_eligible``
+     - An eligible head of the tracked warp is not blocked, and it neither
+       writes the tracked register while a read or write of it is pending
+       nor reads it while a write is pending.
+   * - ``a_exclusive``
+     - While a tracked slot waits for its read, no tracked write is in
+       flight except one held in the same collector.
+   * - ``a_data``
+     - A waiting or arriving tracked slot expects the landed value, the
+       bank read bus carries that value in the arriving cycle, a captured
+       slot holds its expectation, and a reuse copy of the tracked register
+       holds the landed value.
+   * - ``a_bookings``
+     - Every booked writeback slot matches the ALU or FMA result that will
+       arrive in it.
+   * - ``a_credits``
+     - Each bank's booked count matches its booked slots, its used count
+       matches its valid write-buffer entries, and the two add up to at most
+       four.
+   * - ``a_wbuf``
+     - The tracked row has at most one write-buffer entry. An entry of it
+       that waits for its fill holds the RAM row in the RAM output register
+       for its uncovered lanes.
+   * - ``a_rf``
+     - The tracked row in the register file (write buffer over RAM) holds
+       the landed value in every landed lane.
+   * - ``a_queue``
+     - The writeback queue's count and pointers agree.
+
+One induction step over all checks and the two properties ran for more than
+half an hour on a loaded machine without an answer, so the step is split.
+``read_order.eligible`` proves ``a_eligible``, ``read_order.reads`` proves
+``a_sb_reads`` and ``read_order.step`` proves all other checks and the two
+properties. Each part assumes that every check held in the cycle before the
+one it checks. The first cycle in which any check could fail follows a cycle
+in which all of them held, so the part that owns that check would fail
+there, and the three passes together prove every check in every cycle.
+Every part proves its checks by one step of induction (``smtbmc`` with
+depth 1), and its base case covers the cycle after reset.
+
+With the scoreboard's pending-read check dropped (planted bug p01 below),
+``a_eligible`` fails at step 6, as soon as the write behind a waiting read
+becomes eligible. A wrong operand on a port takes much longer, because the
+write has to land while the older read still waits, and with two
+collectors only an urgent drain of the read's bank can keep the read
+waiting. The shortest such run we found has 23 cycles, at the proof size,
+with warp 0 and R0 tracked:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Cycle
+     - Event
+   * - 4 to 12
+     - Warp 1 issues writes of R1, R3 and R5 at cycles 4, 7 and 10, and
+       warp 0 a write of R6 at 8. All four rows are in bank 0 and all four
+       are FMA or ALU micro-ops that book a writeback slot when picked (at
+       6, 9, 10 and 12). The first one has a partial mask.
+   * - 5, 10
+     - Warp 0 issues the marked SFU write E of R0 with every lane active.
+       It is written at cycle 10.
+   * - 11, 12
+     - Warp 0 issues R, which reads R2, R4 and R0, all in bank 0. At 12
+       bank 0 has three bookings and no used entry, so R reads R2.
+   * - 13 to 17
+     - The fourth booking makes used plus booked entries four, so bank 0
+       grants no read. Without the check, warp 0's SFU write W of R0, with
+       lane 1 active, issues at 13 behind R and is picked at 15.
+   * - 18
+     - The first landed booking has drained and bank 0 takes a read again.
+       W is written to bank 0 and R reads R4 in the same cycle.
+   * - 20 to 22
+     - R reads R0 at 20 and gets W's lane 1. R is picked at 21, and at 22
+       the ALU port shows lane 1 as 0 where E wrote 1.
+
+An unrestricted bounded search on the p01 copy, with only the read-order
+property asserted, found no wrong operand up to step 13 before it was
+stopped. A search over these seven micro-ops, with their fill times, the
+units of the four bookings, the masks, the policy and the unit timing
+left free, found none up to step 20. The run is therefore the shortest
+among runs of these micro-ops, and a shorter run with other micro-ops is
+not excluded. It is long because the bank has to stay at four used plus
+booked entries for the five cycles from W's issue to its write, and only
+bookings made before R starts reading can hold it there, since a used
+entry drains within three cycles.
 
 The simulation checker of the same property, ``cws_read_order_sva``, follows
 every warp and register at full size with real values. It numbers the
@@ -993,13 +1142,17 @@ These are deliberate test bugs and never part of the design.
    * - p01
      - The scoreboard drops its pending-read check, so a write may issue
        while an older read of the register waits in a collector.
-     - ``read_order.bmc``
-     - Not caught. The proof still passes at depth 15. A younger write can
-       overtake the waiting read only after urgent drains have kept the read
-       off its bank for several cycles, which takes a longer trace than the
-       proved depth.
+     - ``read_order.trace``
+     - Caught. ``a_eligible`` fails at step 10: the head that writes the
+       tracked register is eligible while an older read of it is still
+       pending. From reset the same check first fails at step 6.
+       The induction of ``read_order.eligible`` fails on the same check. A
+       wrong operand itself first reaches a port at step 22, in the run
+       described above.
    * - p02
      - A write release no longer clears a matching reuse copy in the
        collector.
-     - ``read_order.bmc``
-     - Caught. The proof fails at step 14 on the ALU port.
+     - ``read_order.trace``
+     - Caught. ``a_data`` fails at step 10: a reuse copy of the tracked
+       register outlives the write that changed it. The induction of
+       ``read_order.step`` fails on the same check.
