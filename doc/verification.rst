@@ -839,7 +839,7 @@ in one such run.
      - The APB registers, the warp table, launch, exit, faults and flushes,
        the divergence unit and control micro-ops, warps 2 and 3, and lanes
        not yet written (their launch value is not checked).
-     - 198 s, 71 s and 68 s
+     - 219 s, 80 s and 87 s
    * - ``read_order.trace``
      - Every check of the three parts above, from reset, in cycles 10 to
        12. It adds nothing to the proof and is run by ``make
@@ -850,7 +850,7 @@ in one such run.
      - Cycles 0 to 9, which the induction covers. On the unchanged design
        the solver does not finish cycle 10 within the 900 s limit, which is
        why ``make formal`` leaves the task out.
-     - 61 s with p01, 354 s with p02
+     - 58 s with p01, 447 s with p02
    * - ``read_order.cover``
      - Reachability under the assumptions of ``read_order.step``: one trace
        fills a write buffer, drains it empty, and writes a fixed-latency
@@ -859,7 +859,7 @@ in one such run.
      - covered within depth 22
      - as ``read_order.step``
      - Only shows the scenario is reachable, proves nothing about it.
-     - 55 s
+     - 88 s
    * - ``rf_bank``
      - (1) for one bank: a read returns the latest earlier write of every
        lane of a tracked row.
@@ -1068,7 +1068,8 @@ one it checks. The first cycle in which any check could fail follows a cycle
 in which all of them held, so the part that owns that check would fail
 there, and the three passes together prove every check in every cycle.
 Every part proves its checks by one step of induction (``smtbmc`` with
-depth 1), and its base case covers the cycle after reset.
+depth 1). The step starts from any state, the reset state included, so it
+also covers the first cycle after reset.
 
 With the scoreboard's pending-read check dropped (planted bug p01 below),
 ``a_eligible`` fails at step 6, as soon as the write behind a waiting read
