@@ -1,3 +1,4 @@
 rtl/macros/fakeram7_128x64.sv
 rtl/macros/fakeram7_256x32.sv
 rtl/macros/fakeram7_64x256.sv
+rtl/macros/fakeram7_256x256.sv

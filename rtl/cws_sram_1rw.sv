@@ -1,7 +1,9 @@
 // Single-port RAM wrapper with the read data registered in the RAM. With
 // CWS_ASAP7_MACROS defined, arrays over 4,096 bits of 128 or 256 rows, or of
-// 64 rows or fewer, are tiled from ASAP7 fakeram macros side by side. Every
-// other array, and every array in plain simulation, is built from flops.
+// 64 rows or fewer, are tiled from ASAP7 fakeram macros side by side. Arrays
+// of 256 rows take 256-bit macros once they are at least 256 bits wide, and
+// 32-bit ones below that. Every other array, and every array in plain
+// simulation, is built from flops.
 
 module cws_sram_1rw #(
     parameter  int DEPTH  = 128,
@@ -23,6 +25,8 @@ module cws_sram_1rw #(
   localparam int DEEP_WIDTH = 32;
   localparam int WIDE_DEPTH = 64;
   localparam int WIDE_WIDTH = 256;
+  localparam int SQUARE_DEPTH = 256;
+  localparam int SQUARE_WIDTH = 256;
 
   // Implementation choice
 `ifdef CWS_ASAP7_MACROS
@@ -32,11 +36,13 @@ module cws_sram_1rw #(
 `endif
   localparam bit LARGE = MACROS && (DEPTH * WIDTH > MACRO_MIN_BITS);
   localparam bit USE_TALL = LARGE && (DEPTH == TALL_DEPTH);
-  localparam bit USE_DEEP = LARGE && (DEPTH == DEEP_DEPTH);
+  localparam bit USE_SQUARE = LARGE && (DEPTH == SQUARE_DEPTH) && (WIDTH >= SQUARE_WIDTH);
+  localparam bit USE_DEEP = LARGE && (DEPTH == DEEP_DEPTH) && !USE_SQUARE;
   localparam bit USE_WIDE = LARGE && (DEPTH <= WIDE_DEPTH);
 
-  if (USE_TALL || USE_DEEP || USE_WIDE) begin : g_macro
-    localparam int TILE_WIDTH = USE_TALL ? TALL_WIDTH : (USE_DEEP ? DEEP_WIDTH : WIDE_WIDTH);
+  if (USE_TALL || USE_SQUARE || USE_DEEP || USE_WIDE) begin : g_macro
+    localparam int TILE_WIDTH = USE_TALL ? TALL_WIDTH
+        : (USE_SQUARE ? SQUARE_WIDTH : (USE_DEEP ? DEEP_WIDTH : WIDE_WIDTH));
     localparam int TILES = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
     localparam int PAD_WIDTH = TILES * TILE_WIDTH;
 
@@ -50,6 +56,15 @@ module cws_sram_1rw #(
     for (genvar t = 0; t < TILES; t++) begin : g_tile
       if (USE_TALL) begin : g_tall
         fakeram7_128x64 u_ram (
+            .clk    (i_clk),
+            .ce_in  (i_enable),
+            .we_in  (i_write),
+            .addr_in(i_addr),
+            .wd_in  (wdata_pad[t*TILE_WIDTH+:TILE_WIDTH]),
+            .rd_out (rdata_pad[t*TILE_WIDTH+:TILE_WIDTH])
+        );
+      end else if (USE_SQUARE) begin : g_square
+        fakeram7_256x256 u_ram (
             .clk    (i_clk),
             .ce_in  (i_enable),
             .we_in  (i_write),
