@@ -248,4 +248,30 @@ package cws_lsu_pkg;
   localparam logic [APB_ADDR_W-1:0] LSU_ADDR_SHARED_REPLAY = 12'h04C;
   localparam logic [APB_DATA_W-1:0] LSU_BLOCK_ID = 32'h4357_4C10;
 
+  // Back units: A3 to A5 records
+
+  // Access that passed A3, for the PMT's completion and write count
+  // A write's lanes and line give the write-error record of its micro-op.
+  typedef struct packed {
+    logic [PMT_W-1:0]       entry;
+    logic                   last;
+    logic                   write;
+    logic [NUM_LANES-1:0]   lanes;
+    logic [LINE_ADDR_W-1:0] line;
+  } lsu_pass_t;
+
+  // MSHR target: the lanes of one micro-op waiting for the line
+  typedef struct packed {
+    logic [PMT_W-1:0]     entry;
+    logic [NUM_LANES-1:0] lanes;
+  } lsu_target_t;
+
+  // Line handed to A5 by a hit or by one fill target
+  typedef struct packed {
+    logic [PMT_W-1:0]       entry;
+    logic [NUM_LANES-1:0]   lanes;
+    logic                   error;
+    logic [LINE_ADDR_W-1:0] line;
+  } lsu_line_result_t;
+
 endpackage
