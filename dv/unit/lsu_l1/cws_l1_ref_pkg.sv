@@ -9,15 +9,15 @@ package cws_l1_ref_pkg;
 
   // Inputs of one cycle
   typedef struct {
-    bit               l1_enable;
-    bit               invalidate;
-    bit               access_valid;
+    bit                       l1_enable;
+    bit                       invalidate;
+    bit                       access_valid;
     lsu_line_access_t access;
-    bit               memq_room;
-    bit               fill_valid;
-    int               fill_mshr;
-    bit               fill_error;
-    line_data_t       fill_data;
+    bit                       memq_room;
+    bit                       fill_valid;
+    int                       fill_mshr;
+    bit                       fill_error;
+    line_data_t               fill_data;
   } inputs_t;
 
   // Outputs of one cycle, as the unit must drive them
@@ -68,27 +68,27 @@ package cws_l1_ref_pkg;
 
   class cws_l1_model;
     // L1 arrays, indexed by set and way
-    bit         valid          [L1_SETS][L1_WAYS];
-    line_addr_t line_of        [L1_SETS][L1_WAYS];
-    line_data_t array          [L1_SETS][L1_WAYS];
+    bit          valid      [  L1_SETS] [     L1_WAYS];
+    line_addr_t  line_of    [  L1_SETS] [     L1_WAYS];
+    line_data_t  array      [  L1_SETS] [     L1_WAYS];
     // Tree pseudo-LRU, one node per inner node of a heap-ordered tree
     // (node 1 is the root, node n has children 2n and 2n+1). A node of 0
     // sends the victim search to its lower half.
-    bit         plru_node      [L1_SETS][L1_WAYS];
+    bit          plru_node  [  L1_SETS] [     L1_WAYS];
 
     // MSHRs
-    bit          mshr_live     [NUM_MSHRS];
-    bit          mshr_stale    [NUM_MSHRS];
-    bit          mshr_bypass   [NUM_MSHRS];
-    bit          mshr_closed   [NUM_MSHRS];
-    line_addr_t  mshr_line     [NUM_MSHRS];
-    int          mshr_count    [NUM_MSHRS];
-    lsu_target_t mshr_target   [NUM_MSHRS][MSHR_TARGETS];
+    bit          mshr_live  [NUM_MSHRS];
+    bit          mshr_stale [NUM_MSHRS];
+    bit          mshr_bypass[NUM_MSHRS];
+    bit          mshr_closed[NUM_MSHRS];
+    line_addr_t  mshr_line  [NUM_MSHRS];
+    int          mshr_count [NUM_MSHRS];
+    lsu_target_t mshr_target[NUM_MSHRS] [MSHR_TARGETS];
 
     // Fill buffer, oldest first
-    int          fill_mshr     [$];
-    bit          fill_error    [$];
-    line_data_t  fill_data     [$];
+    int          fill_mshr  [        $];
+    bit          fill_error [        $];
+    line_data_t  fill_data  [        $];
     int          fill_sent;
 
     // A4 and A5 slots
@@ -121,19 +121,19 @@ package cws_l1_ref_pkg;
         end
       end
       for (int m = 0; m < NUM_MSHRS; m++) begin
-        mshr_live[m] = 0;
+        mshr_live[m]  = 0;
         mshr_count[m] = 0;
       end
       fill_mshr.delete();
       fill_error.delete();
       fill_data.delete();
       fill_sent = 0;
-      a4.valid = 0;
-      a5.valid = 0;
+      a4.valid  = 0;
+      a5.valid  = 0;
     endfunction
 
     static function int set_of(line_addr_t line);
-      return int'(line % L1_SETS);
+      return int'(line[$clog2(L1_SETS)-1:0]);
     endfunction
 
     function int find_way(line_addr_t line);
@@ -233,7 +233,7 @@ package cws_l1_ref_pkg;
                 info.evicted = 1;
               end
             end
-            valid[s][way] = 1;
+            valid[s][way]   = 1;
             line_of[s][way] = mshr_line[m];
             plru_touch(s, way);
             a4_next.install = 1;
@@ -368,7 +368,7 @@ package cws_l1_ref_pkg;
 
       // MSHR free after its last target's A5
       if (free_at_a5 >= 0) begin
-        mshr_live[free_at_a5] = 0;
+        mshr_live[free_at_a5]  = 0;
         mshr_count[free_at_a5] = 0;
       end
 

@@ -60,30 +60,30 @@ module tb_lsu_l1;
   end
 
   // Unit under test
-  logic                               l1_enable;
-  logic                               invalidate;
-  logic                               access_valid;
-  logic                               access_ready;
-  lsu_line_access_t                   access;
-  logic                               memq_push;
-  mem_req_t                           memq_req;
-  logic                               memq_room;
-  logic                               fill_valid;
-  logic             [   MSHR_W-1:0]   fill_mshr;
-  logic                               fill_error;
-  logic             [LINE_BITS-1:0]   fill_data;
-  logic                               fill_room;
-  logic                               pass_valid;
-  lsu_pass_t                          pass;
-  logic                               line_valid;
-  lsu_line_result_t                   line;
-  logic             [LINE_BITS-1:0]   line_data;
-  logic                               event_line_access;
-  logic                               event_hit;
-  logic                               event_miss;
-  logic                               event_merge;
-  logic                               event_mshr_full;
-  logic                               event_mem_stall;
+  logic                             l1_enable;
+  logic                             invalidate;
+  logic                             access_valid;
+  logic                             access_ready;
+  lsu_line_access_t                 access;
+  logic                             memq_push;
+  mem_req_t                         memq_req;
+  logic                             memq_room;
+  logic                             fill_valid;
+  logic             [   MSHR_W-1:0] fill_mshr;
+  logic                             fill_error;
+  logic             [LINE_BITS-1:0] fill_data;
+  logic                             fill_room;
+  logic                             pass_valid;
+  lsu_pass_t                        pass;
+  logic                             line_valid;
+  lsu_line_result_t                 line;
+  logic             [LINE_BITS-1:0] line_data;
+  logic                             event_line_access;
+  logic                             event_hit;
+  logic                             event_miss;
+  logic                             event_merge;
+  logic                             event_mshr_full;
+  logic                             event_mem_stall;
 
   cws_lsu_l1 u_dut (
       .i_clk              (clk),
@@ -115,10 +115,10 @@ module tb_lsu_l1;
   );
 
   // Checker state
-  cws_l1_model       model;
-  int                errors;
-  longint            cycle;
-  int                covered            [NUM_COV];
+  cws_l1_model model;
+  int          errors;
+  longint      cycle;
+  int          covered[NUM_COV];
 
   // Memory side: a flat memory, performed in push order, answered in any order
   typedef struct {
@@ -128,32 +128,33 @@ module tb_lsu_l1;
     longint     due;
   } read_t;
 
-  line_data_t        memory             [line_addr_t];
-  read_t             reads              [$];
-  bit                read_open          [NUM_MSHRS];
+  line_data_t memory   [line_addr_t];
+  read_t      reads    [          $];
+  bit         read_open[  NUM_MSHRS];
 
   // Micro-ops in flight, by PMT entry, and their load line accesses
   typedef struct {
     logic [NUM_LANES-1:0] lanes;
-    line_data_t           expect;
+    line_data_t           expected;
     bit                   passed;
   } load_t;
 
-  bit                entry_busy         [PMT_ENTRIES];
-  int                entry_accesses     [PMT_ENTRIES];
-  int                entry_loads        [PMT_ENTRIES];
-  load_t             loads              [logic [KEY_W-1:0]];
+  bit               entry_busy     [PMT_ENTRIES];
+  int               entry_accesses [PMT_ENTRIES];
+  int               entry_loads    [PMT_ENTRIES];
+  load_t            loads          [logic         [KEY_W-1:0]];
 
   // Stimulus
-  lsu_line_access_t  todo               [$];
-  pool_e             pool;
-  line_addr_t        pool_lines         [$];
-  bit                draining;
-  int                held_cycles;
-  int                store_percent;
-  int                bypass_percent;
-  int                long_percent;
-  int                room_percent;
+  lsu_line_access_t todo           [          $];
+  pool_e            pool;
+  line_addr_t       pool_lines     [          $];
+  bit               draining;
+  bit               access_taken;
+  int               held_cycles;
+  int               store_percent;
+  int               bypass_percent;
+  int               long_percent;
+  int               room_percent;
 
   // Helpers
 
@@ -219,26 +220,31 @@ module tb_lsu_l1;
       end
       default: begin
         count = NUM_MSHRS + $urandom_range(2 * NUM_MSHRS);
-        for (int i = 0; i < count; i++) pool_lines.push_back(base + line_addr_t'($urandom_range(4 * L1_SETS)));
+        for (int i = 0; i < count; i++) begin
+          line_addr_t candidate = base + line_addr_t'($urandom_range(4 * L1_SETS));
+          bit seen = 1'b0;
+          foreach (pool_lines[j]) seen |= (pool_lines[j] == candidate);
+          if (!seen) pool_lines.push_back(candidate);
+        end
       end
     endcase
-    store_percent = $urandom_range(40, 5);
+    store_percent  = $urandom_range(40, 5);
     bypass_percent = $urandom_range(15);
-    long_percent = $urandom_range(50);
-    room_percent = $urandom_range(100, 60);
+    long_percent   = $urandom_range(50);
+    room_percent   = $urandom_range(100, 60);
   endfunction
 
   // A micro-op of one to three line accesses, its lanes spread over them
   function automatic void new_uop(int entry);
-    lsu_op_t              op;
-    int                   lines;
-    line_addr_t           chosen      [$];
-    logic [NUM_LANES-1:0] lanes;
-    logic [NUM_LANES-1:0] part        [MAX_LINES_PER_UOP];
-    line_addr_t           access_lines[$];
-    logic [NUM_LANES-1:0] access_lanes[$];
-    int                   pick;
-    bit                   seen;
+    lsu_op_t                    op;
+    int                         lines;
+    line_addr_t                 chosen      [                $];
+    logic       [NUM_LANES-1:0] lanes;
+    logic       [NUM_LANES-1:0] part        [MAX_LINES_PER_UOP];
+    line_addr_t                 access_lines[                $];
+    logic       [NUM_LANES-1:0] access_lanes[                $];
+    int                         pick;
+    bit                         seen;
 
     op = '0;
     op.valid = 1'b1;
@@ -250,17 +256,17 @@ module tb_lsu_l1;
     lines = ($urandom_range(3) == 0) ? $urandom_range(MAX_LINES_PER_UOP, 2) : 1;
     if (lines > pool_lines.size()) lines = pool_lines.size();
     while (chosen.size() < lines) begin
-      line_addr_t candidate = pool_lines[$urandom_range(pool_lines.size() - 1)];
+      line_addr_t candidate = pool_lines[$urandom_range(pool_lines.size()-1)];
       seen = 1'b0;
       foreach (chosen[i]) seen |= (chosen[i] == candidate);
       if (!seen) chosen.push_back(candidate);
     end
 
     lanes = random_lanes();
-    if (lanes == '0) lanes[$urandom_range(NUM_LANES - 1)] = 1'b1;
+    if (lanes == '0) lanes[$urandom_range(NUM_LANES-1)] = 1'b1;
     for (int i = 0; i < MAX_LINES_PER_UOP; i++) part[i] = '0;
     for (int l = 0; l < NUM_LANES; l++) begin
-      if (lanes[l]) part[$urandom_range(lines - 1)][l] = 1'b1;
+      if (lanes[l]) part[$urandom_range(lines-1)][l] = 1'b1;
     end
     for (int i = 0; i < lines; i++) begin
       if (part[i] != '0) begin
@@ -286,7 +292,7 @@ module tb_lsu_l1;
       end else begin
         load_t load;
         load.lanes = access_lanes[i];
-        load.expect = '0;
+        load.expected = '0;
         load.passed = 1'b0;
         loads[key_of(PMT_W'(entry), access_lines[i])] = load;
       end
@@ -322,7 +328,7 @@ module tb_lsu_l1;
     for (int e = 0; e < PMT_ENTRIES; e++) begin
       if (entry_busy[e]) return 1'b0;
     end
-    return (todo.size() == 0) && !access_valid;
+    return (todo.size() == 0) && (!access_valid || access_taken);
   endfunction
 
   // Inputs of the coming cycle, driven just after the edge
@@ -338,6 +344,7 @@ module tb_lsu_l1;
 
     if (in_reset) begin
       access_valid <= 1'b0;
+      access_taken = 1'b0;
       return;
     end
 
@@ -346,8 +353,9 @@ module tb_lsu_l1;
     if ($urandom_range(699) == 0) invalidate <= 1'b1;
 
     // Access: the current one stays until A3 takes it
-    if (!access_valid && !draining) begin
-      if (todo.size() == 0) begin
+    if (access_taken) access_valid <= 1'b0;
+    if (!access_valid || access_taken) begin
+      if (todo.size() == 0 && !draining) begin
         int entry = free_entry();
         if (entry >= 0 && $urandom_range(9) != 0) new_uop(entry);
       end
@@ -356,17 +364,18 @@ module tb_lsu_l1;
         access <= todo.pop_front();
       end
     end
+    access_taken = 1'b0;
 
     // Fill: one due read, chosen at random, when the buffer has room
     if (fill_room) begin
       int due[$];
       foreach (reads[i]) if (reads[i].due <= cycle) due.push_back(i);
       if (due.size() > 0) begin
-        int pick = due[$urandom_range(due.size() - 1)];
+        int pick = due[$urandom_range(due.size()-1)];
         fill_valid <= 1'b1;
-        fill_mshr <= MSHR_W'(reads[pick].mshr);
+        fill_mshr  <= MSHR_W'(reads[pick].mshr);
         fill_error <= reads[pick].error;
-        fill_data <= reads[pick].error ? random_line() : reads[pick].data;
+        fill_data  <= reads[pick].error ? random_line() : reads[pick].data;
       end
     end else if (reads.size() > 0) begin
       covered[COV_FILL_ROOM_LOW]++;
@@ -376,38 +385,72 @@ module tb_lsu_l1;
   // Checks of the cycle, made before the edge against the model
 
   function automatic void compare(outputs_t exp);
-    if (access_ready !== exp.access_ready) error($sformatf("access ready %b, expected %b", access_ready, exp.access_ready));
-    if (fill_room !== exp.fill_room) error($sformatf("fill room %b, expected %b", fill_room, exp.fill_room));
+    if (access_ready !== exp.access_ready)
+      error($sformatf("access ready %b, expected %b", access_ready, exp.access_ready));
+    if (fill_room !== exp.fill_room)
+      error($sformatf("fill room %b, expected %b", fill_room, exp.fill_room));
     if (memq_push !== exp.memq_push) begin
       error($sformatf("memory queue push %b, expected %b", memq_push, exp.memq_push));
     end else if (exp.memq_push && (memq_req !== exp.memq_req)) begin
-      error($sformatf("memory request write %b id %0d line %h, expected write %b id %0d line %h (or its bytes differ)",
-                      memq_req.write, memq_req.id, memq_req.line, exp.memq_req.write, exp.memq_req.id,
-                      exp.memq_req.line));
+      error($sformatf(
+            "memory request write %b id %0d line %h, expected write %b id %0d line %h (or its bytes differ)",
+            memq_req.write,
+            memq_req.id,
+            memq_req.line,
+            exp.memq_req.write,
+            exp.memq_req.id,
+            exp.memq_req.line
+            ));
     end
     if (pass_valid !== exp.pass_valid) begin
       error($sformatf("pass %b, expected %b", pass_valid, exp.pass_valid));
     end else if (exp.pass_valid && (pass !== exp.pass)) begin
-      error($sformatf("pass entry %0d line %h, expected entry %0d line %h", pass.entry, pass.line, exp.pass.entry,
-                      exp.pass.line));
+      error($sformatf(
+            "pass entry %0d line %h, expected entry %0d line %h",
+            pass.entry,
+            pass.line,
+            exp.pass.entry,
+            exp.pass.line
+            ));
     end
     if (line_valid !== exp.line_valid) begin
       error($sformatf("A5 line %b, expected %b", line_valid, exp.line_valid));
     end else if (exp.line_valid) begin
       if (line !== exp.line) begin
-        error($sformatf("A5 entry %0d line %h lanes %h error %b, expected entry %0d line %h lanes %h error %b",
-                        line.entry, line.line, line.lanes, line.error, exp.line.entry, exp.line.line,
-                        exp.line.lanes, exp.line.error));
+        error($sformatf(
+              "A5 entry %0d line %h lanes %h error %b, expected entry %0d line %h lanes %h error %b",
+              line.entry,
+              line.line,
+              line.lanes,
+              line.error,
+              exp.line.entry,
+              exp.line.line,
+              exp.line.lanes,
+              exp.line.error
+              ));
       end else if (!exp.line.error && (line_data !== exp.line_data)) begin
-        error($sformatf("A5 data of entry %0d line %h differs from the model", line.entry, line.line));
+        error($sformatf("A5 data of entry %0d line %h differs from the model", line.entry, line.line
+              ));
       end
     end
     if ({event_line_access, event_hit, event_miss, event_merge, event_mshr_full, event_mem_stall}
         !== {exp.event_line_access, exp.event_hit, exp.event_miss, exp.event_merge, exp.event_mshr_full,
              exp.event_mem_stall}) begin
-      error($sformatf("events %b%b%b%b%b%b, expected %b%b%b%b%b%b", event_line_access, event_hit,
-                      event_miss, event_merge, event_mshr_full, event_mem_stall, exp.event_line_access,
-                      exp.event_hit, exp.event_miss, exp.event_merge, exp.event_mshr_full, exp.event_mem_stall));
+      error($sformatf(
+            "events %b%b%b%b%b%b, expected %b%b%b%b%b%b",
+            event_line_access,
+            event_hit,
+            event_miss,
+            event_merge,
+            event_mshr_full,
+            event_mem_stall,
+            exp.event_line_access,
+            exp.event_hit,
+            exp.event_miss,
+            exp.event_merge,
+            exp.event_mshr_full,
+            exp.event_mem_stall
+            ));
     end
   endfunction
 
@@ -424,6 +467,7 @@ module tb_lsu_l1;
         memory[memq_req.line] = old;
       end else begin
         read_t read;
+        int latency;
         int mshr = int'(memq_req.id);
         if (mshr >= NUM_MSHRS) begin
           error($sformatf("read id %0d is no MSHR", mshr));
@@ -433,7 +477,9 @@ module tb_lsu_l1;
           read.mshr = mshr;
           read.data = memory_line(memq_req.line);
           read.error = ($urandom_range(39) == 0);
-          read.due = cycle + (($urandom_range(99) < long_percent) ? $urandom_range(120, 20) : $urandom_range(8, 1));
+          latency = ($urandom_range(99) < long_percent) ? int'($urandom_range(120, 20)) :
+              int'($urandom_range(8, 1));
+          read.due = cycle + longint'(latency);
           reads.push_back(read);
         end
       end
@@ -454,8 +500,8 @@ module tb_lsu_l1;
     // Access taken at A3
     if (access_valid && access_ready) begin
       int entry = int'(access.entry);
-      held_cycles = 0;
-      access_valid <= 1'b0;
+      held_cycles  = 0;
+      access_taken = 1'b1;
       entry_accesses[entry]--;
       if (!access.op.store) begin
         logic [KEY_W-1:0] key = key_of(access.entry, access.line);
@@ -463,8 +509,8 @@ module tb_lsu_l1;
           error($sformatf("access of entry %0d line %h unknown", entry, access.line));
         end else begin
           // The line as every store before this access left it
-          loads[key].expect = memory_line(access.line);
-          loads[key].passed = 1'b1;
+          loads[key].expected = memory_line(access.line);
+          loads[key].passed   = 1'b1;
         end
       end
       release_entry(entry);
@@ -483,10 +529,13 @@ module tb_lsu_l1;
       if (!loads.exists(key)) begin
         error($sformatf("A5 output for entry %0d line %h that waits for none", entry, line.line));
       end else begin
-        if (!loads[key].passed) error($sformatf("A5 output for entry %0d line %h before A3", entry, line.line));
-        if (line.lanes !== loads[key].lanes) error($sformatf("A5 lanes of entry %0d differ", entry));
-        if (!line.error && (line_data !== loads[key].expect)) begin
-          error($sformatf("entry %0d line %h returned data other than the latest stores", entry, line.line));
+        if (!loads[key].passed)
+          error($sformatf("A5 output for entry %0d line %h before A3", entry, line.line));
+        if (line.lanes !== loads[key].lanes)
+          error($sformatf("A5 lanes of entry %0d differ", entry));
+        if (!line.error && (line_data !== loads[key].expected)) begin
+          error($sformatf(
+                "entry %0d line %h returned data other than the latest stores", entry, line.line));
         end
         loads.delete(key);
         entry_loads[entry]--;
@@ -561,12 +610,14 @@ module tb_lsu_l1;
     errors = 0;
     cycle = 0;
     draining = 1'b0;
+    access_taken = 1'b0;
     held_cycles = 0;
     if ($value$plusargs("seed=%d", seed)) $display("seed %0d", seed);
     void'($urandom(seed));
     void'($value$plusargs("cycles=%d", cycles));
     model = new();
-    for (int i = 0; i < RESETS; i++) reset_at.push_back(longint'($urandom_range(cycles - 100, 100)));
+    for (int i = 0; i < RESETS; i++)
+    reset_at.push_back(longint'($urandom_range(cycles - 100, 100)));
 
     l1_enable <= 1'b1;
     access_valid <= 1'b0;
@@ -574,10 +625,10 @@ module tb_lsu_l1;
     new_pool();
     repeat (3) run_cycle(1'b1);
 
-    while (cycle < cycles) begin
-      bit in_reset = 1'b0;
+    while (cycle < longint'(cycles)) begin
+      automatic bit in_reset = 1'b0;
       foreach (reset_at[i]) in_reset |= (cycle >= reset_at[i]) && (cycle < reset_at[i] + 2);
-      if (cycle % PHASE_CYCLES == 0) new_pool();
+      if (cycle % longint'(PHASE_CYCLES) == 0) new_pool();
       run_cycle(in_reset);
     end
 
@@ -586,8 +637,11 @@ module tb_lsu_l1;
     room_percent = 100;
     drain_start = cycle;
     while (!idle() || reads.size() > 0) begin
-      if (cycle - drain_start > DRAIN_LIMIT) begin
-        error($sformatf("%0d load accesses and %0d reads still open after the drain", loads.size(), reads.size()));
+      if (cycle - drain_start > longint'(DRAIN_LIMIT)) begin
+        error(
+            $sformatf(
+            "%0d load accesses and %0d reads still open after the drain", loads.size(), reads.size()
+            ));
         break;
       end
       run_cycle(1'b0);
@@ -595,6 +649,10 @@ module tb_lsu_l1;
 
     for (int c = 0; c < NUM_COV; c++) begin
       $display("cover %s %0d", cover_e'(c), covered[c]);
+      // With no more micro-ops than targets, or no more MSHRs than fill
+      // buffer entries, a full target list or a full fill buffer cannot occur.
+      if ((cover_e'(c) == COV_WAIT_TARGET) && (PMT_ENTRIES <= MSHR_TARGETS)) continue;
+      if ((cover_e'(c) == COV_FILL_ROOM_LOW) && (NUM_MSHRS <= FILL_ENTRIES)) continue;
       if (covered[c] == 0) error($sformatf("cover point %s never reached", cover_e'(c)));
     end
     finish();
