@@ -232,6 +232,8 @@ module tb_lsu_l1;
     bypass_percent = $urandom_range(15);
     long_percent   = $urandom_range(50);
     room_percent   = $urandom_range(100, 60);
+    // Many lines with slow answers keep every MSHR busy
+    if (pool == POOL_WIDE) long_percent = $urandom_range(90, 40);
   endfunction
 
   // A micro-op of one to three line accesses, its lanes spread over them
@@ -648,12 +650,13 @@ module tb_lsu_l1;
     end
 
     for (int c = 0; c < NUM_COV; c++) begin
-      $display("cover %s %0d", cover_e'(c), covered[c]);
+      automatic cover_e point = cover_e'(c);
+      $display("cover %s %0d", point.name(), covered[c]);
       // With no more micro-ops than targets, or no more MSHRs than fill
       // buffer entries, a full target list or a full fill buffer cannot occur.
-      if ((cover_e'(c) == COV_WAIT_TARGET) && (PMT_ENTRIES <= MSHR_TARGETS)) continue;
-      if ((cover_e'(c) == COV_FILL_ROOM_LOW) && (NUM_MSHRS <= FILL_ENTRIES)) continue;
-      if (covered[c] == 0) error($sformatf("cover point %s never reached", cover_e'(c)));
+      if ((point == COV_WAIT_TARGET) && (PMT_ENTRIES <= MSHR_TARGETS)) continue;
+      if ((point == COV_FILL_ROOM_LOW) && (NUM_MSHRS <= FILL_ENTRIES)) continue;
+      if (covered[c] == 0) error($sformatf("cover point %s never reached", point.name()));
     end
     finish();
   end
