@@ -80,12 +80,13 @@ module cws_lsu_l1
 
   // A4 and A5 slot: a hit, or one target of a fill
   typedef struct packed {
-    logic                fill;
-    logic                install;
-    logic                last;
-    logic [MSHR_W-1:0]   mshr;
-    logic [L1_ROW_W-1:0] row;
-    lsu_line_result_t    result;
+    logic                  fill;
+    logic                  install;
+    logic                  last;
+    logic [FILL_PTR_W-1:0] slot;
+    logic [MSHR_W-1:0]     mshr;
+    logic [L1_ROW_W-1:0]   row;
+    lsu_line_result_t      result;
   } slot_t;
 
   // Tags, valid bits and replacement state
@@ -106,6 +107,7 @@ module cws_lsu_l1
   logic             [FILL_ENTRIES-1:0][      MSHR_W-1:0]            fill_mshr_r;
   logic             [FILL_ENTRIES-1:0]                              fill_error_r;
   logic             [FILL_ENTRIES-1:0][   LINE_BITS-1:0]            fill_data_r;
+  logic             [FILL_ENTRIES-1:0][ LINE_ADDR_W-1:0]            fill_line_r;
   logic             [  FILL_PTR_W-1:0]                              fill_head_r;
   logic             [  FILL_PTR_W-1:0]                              fill_tail_r;
   logic             [FILL_COUNT_W-1:0]                              fill_count_r;
@@ -153,7 +155,7 @@ module cws_lsu_l1
   logic                                                             a4_valid_r;
   slot_t                                                            a4_r;
   slot_t                                                            a4_nxt;
-  logic             [   LINE_BITS-1:0]                              a4_data_r;
+  logic             [   LINE_BITS-1:0]                              a4_data;
   logic                                                             a5_valid_r;
   logic                                                             a5_fill_r;
   logic                                                             a5_last_r;
@@ -166,13 +168,13 @@ module cws_lsu_l1
 
   // A3 lookup
   // A fill and an access never share A3, so they share the tag compare. The
-  // fill's choice is registered, which keeps the line mux off the access's
-  // path.
+  // fill buffer keeps its MSHR's line, and whether a fill is waiting is
+  // registered, so the line mux costs the access's path one gate.
   assign fill_active = (fill_count_r != '0);
   assign fill_mshr   = fill_mshr_r[fill_head_r];
   assign fill_first  = (fill_sent_r == '0);
   assign fill_last   = (COUNT_W'(fill_sent_r) + COUNT_W'(1) == mshr_count_r[fill_mshr]);
-  assign lookup_line = fill_active ? mshr_line_r[fill_mshr] : i_access.line;
+  assign lookup_line = fill_active ? fill_line_r[fill_head_r] : i_access.line;
   assign lookup_set  = lookup_line[SET_BITS-1:0];
   assign lookup_tag  = lookup_line[LINE_ADDR_W-1:SET_BITS];
 
@@ -404,6 +406,7 @@ module cws_lsu_l1
   always_ff @(posedge i_clk) begin
     if (i_fill_valid) begin
       fill_mshr_r[fill_tail_r]  <= i_fill_mshr;
+      fill_line_r[fill_tail_r]  <= mshr_line_r[i_fill_mshr];
       fill_error_r[fill_tail_r] <= i_fill_error;
       fill_data_r[fill_tail_r]  <= i_fill_data;
     end
@@ -435,6 +438,7 @@ module cws_lsu_l1
     a4_nxt.fill = fill_active;
     a4_nxt.install = fill_install;
     a4_nxt.last = fill_last;
+    a4_nxt.slot = fill_head_r;
     a4_nxt.mshr = fill_mshr;
     if (fill_active) begin
       a4_nxt.row = {lookup_set, install_way};
@@ -465,9 +469,6 @@ module cws_lsu_l1
     if (fill_active || hit) begin
       a4_r <= a4_nxt;
     end
-    if (fill_active) begin
-      a4_data_r <= fill_data_r[fill_head_r];
-    end
     if (a4_valid_r) begin
       a5_fill_r   <= a4_r.fill;
       a5_last_r   <= a4_r.last;
@@ -475,9 +476,14 @@ module cws_lsu_l1
       a5_result_r <= a4_r.result;
     end
     if (a4_valid_r && a4_r.fill) begin
-      a5_data_r <= a4_data_r;
+      a5_data_r <= a4_data;
     end
   end
+
+  // A4 reads the fill's data from its fill buffer slot. The slot may be
+  // freed while its last target is in A3, but a response written into it
+  // lands only at the end of this cycle, after A4 has used it.
+  assign a4_data = fill_data_r[a4_r.slot];
 
   // Data array, row set x ways + way
   // A4 reads the row of a hit or writes the row of an install. A fill's
@@ -492,7 +498,7 @@ module cws_lsu_l1
       .i_enable(ram_enable),
       .i_write (a4_r.install),
       .i_addr  (a4_r.row),
-      .i_wdata (a4_data_r),
+      .i_wdata (a4_data),
       .o_rdata (ram_rdata)
   );
 
