@@ -1,0 +1,1871 @@
+// Directed, random and rate tests of tb_lsu
+
+localparam word_t GLOBAL_BASE = 32'h1000_0000;
+localparam int HIT_LATENCY = 7;
+localparam int RATE_WINDOW = 20000;
+
+typedef word_t lane_words_t[NUM_LANES];
+
+// Valid opcodes, for random choices
+localparam logic [OPCODE_W-1:0] GLOBAL_LOADS[5] = '{
+    LSU_LD_U8,
+    LSU_LD_U16,
+    LSU_LD_32,
+    LSU_LD_S8,
+    LSU_LD_S16
+};
+localparam logic [OPCODE_W-1:0] GLOBAL_STORES[3] = '{LSU_ST_8, LSU_ST_16, LSU_ST_32};
+localparam logic [OPCODE_W-1:0] SHARED_LOADS[5] = '{
+    LSU_LDS_U8,
+    LSU_LDS_U16,
+    LSU_LDS_32,
+    LSU_LDS_S8,
+    LSU_LDS_S16
+};
+localparam logic [OPCODE_W-1:0] SHARED_STORES[3] = '{LSU_STS_8, LSU_STS_16, LSU_STS_32};
+localparam logic [OPCODE_W-1:0] BYPASS_LOADS[5] = '{
+    LSU_LDCG_U8,
+    LSU_LDCG_U16,
+    LSU_LDCG_32,
+    LSU_LDCG_S8,
+    LSU_LDCG_S16
+};
+
+// Addresses
+function automatic word_t line_addr(int line_index);
+  return GLOBAL_BASE + word_t'(line_index) * word_t'(LINE_BYTES);
+endfunction
+
+// Line of the test region that falls in the same set as line_index
+function automatic int same_set(int line_index, int way);
+  return line_index + way * L1_SETS;
+endfunction
+
+// Banks and rows wrap, so the tests run at every size
+function automatic word_t shared_addr(int bank, int row, int byte_offset = 0);
+  return word_t'(((row % SHARED_ROWS) * SHARED_BANKS + bank % SHARED_BANKS) * WORD_BYTES
+                 + byte_offset);
+endfunction
+
+function automatic lane_words_t addr_stride(word_t base, int stride);
+  lane_words_t a;
+  for (int l = 0; l < NUM_LANES; l++) a[l] = base + word_t'(l * stride);
+  return a;
+endfunction
+
+// Lane l on word l of the line, wrapping when lanes outnumber words
+function automatic lane_words_t addr_line(int line_index, int byte_offset = 0);
+  lane_words_t a;
+  for (int l = 0; l < NUM_LANES; l++)
+  a[l] = line_addr(line_index) + word_t'((l % LINE_WORDS) * WORD_BYTES + byte_offset);
+  return a;
+endfunction
+
+// Lane l on line first + l mod n, so the micro-op touches n lines
+function automatic lane_words_t addr_lines(int first, int n);
+  lane_words_t a;
+  for (int l = 0; l < NUM_LANES; l++)
+  a[l] = line_addr(first + l % n) + word_t'(((l / n) % LINE_WORDS) * WORD_BYTES);
+  return a;
+endfunction
+
+function automatic lane_words_t addr_same(word_t value);
+  lane_words_t a;
+  for (int l = 0; l < NUM_LANES; l++) a[l] = value;
+  return a;
+endfunction
+
+// Shared lanes with a k-way conflict: NUM_LANES / k banks, k rows each
+function automatic lane_words_t addr_conflict(int k, int row_base = 0);
+  lane_words_t a;
+  int banks = NUM_LANES / k;
+  for (int l = 0; l < NUM_LANES; l++) a[l] = shared_addr(l % banks, row_base + l / banks);
+  return a;
+endfunction
+
+// Micro-op with the given lane addresses and random store data. The
+// address is split between src0 and the immediate when random_imm is set.
+function automatic req_item_t make_req(int w, logic [OPCODE_W-1:0] opcode, lane_words_t addr,
+                                       lanes_t mask = '1);
+  req_item_t it;
+  lsu_op_t   op = lsu_decode(opcode);
+  it.disp = '0;
+  it.disp.warp = WARP_W'(w);
+  it.disp.opcode = opcode;
+  it.disp.mask = mask;
+  it.disp.dst_en = !(op.valid && op.store);
+  it.disp.imm = random_imm ? rng.next() : '0;
+  it.ops = '0;
+  for (int l = 0; l < NUM_LANES; l++) begin
+    it.ops[0][l] = mask[l] ? addr[l] - it.disp.imm : rng.next();
+    it.ops[1][l] = rng.next();
+    it.ops[2][l] = rng.next();
+  end
+  it.gap = 0;
+  it.not_before = 0;
+  return it;
+endfunction
+
+function automatic void set_data(ref req_item_t it, input int lane, input word_t value);
+  it.ops[1][lane] = value;
+endfunction
+
+function automatic void send(req_item_t it);
+  req_queue.push_back(it);
+endfunction
+
+task automatic send_wait(req_item_t it);
+  send(it);
+  wait_idle();
+endtask
+
+function automatic lanes_t random_mask();
+  int kind = rng.range(0, 99);
+  if (kind < 55) return '1;
+  if (kind < 60) return lanes_t'(1) << rng.range(0, NUM_LANES - 1);
+  return lanes_t'({rng.next(), rng.next()});
+endfunction
+
+task automatic wait_reads(int n, longint limit = 5000);
+  longint start = cycle;
+  while (mem.reads < n) begin
+    @(negedge clk);
+    if (cycle - start > limit) begin
+      fail($sformatf("watchdog: %0d memory reads expected, %0d seen", n, mem.reads));
+      report_hang();
+      end_test();
+    end
+  end
+endtask
+
+task automatic wait_accepted(int n, longint limit = 5000);
+  longint start = cycle;
+  while (accepted < n) begin
+    @(negedge clk);
+    if (cycle - start > limit) begin
+      fail($sformatf("watchdog: %0d micro-ops accepted, %0d expected", accepted, n));
+      report_hang();
+      end_test();
+    end
+  end
+endtask
+
+task automatic wait_returned(int n, longint limit = 5000);
+  longint start = cycle;
+  while (returned < n) begin
+    @(negedge clk);
+    if (cycle - start > limit) begin
+      fail($sformatf("watchdog: %0d results returned, %0d expected", returned, n));
+      report_hang();
+      end_test();
+    end
+  end
+endtask
+
+function automatic done_t find_done(int unsigned pc);
+  done_t none;
+  foreach (done_log[i]) if (done_log[i].uop.disp.pc == pc) return done_log[i];
+  none.uop = null;
+  return none;
+endfunction
+
+// Random backpressure on every port
+function automatic void backpressure(int level);
+  result_ready_pct = 100 - 10 * level;
+  mem.req_ready_pct = 100 - 10 * level;
+  mem.resp_valid_pct = 100 - 10 * level;
+  mem.lat_min = 1;
+  mem.lat_max = 4 + 12 * level;
+  req_gap_pct = 10 * level;
+  req_gap_max = 3;
+endfunction
+
+task automatic start_clean();
+  clear_counters();
+  clear_errors();
+endtask
+
+// The model on its own, against values worked out by hand from the
+// specification
+task automatic test_ref_model_selftest();
+  cws_lsu_mem_faults f = new();
+  cws_lsu_ref m = new(f);
+  cws_lsu_ref_uop u;
+  disp_t d;
+  operands_t ops;
+  word_t base = 32'h0000_2000;
+  line_t first_line;
+
+  // Sub-word loads at every byte offset of 0x80F17F01
+  m.gmem[base>>2] = 32'h80F1_7F01;
+  d = '0;
+  d.mask = '1;
+  d.dst_en = 1'b1;
+  ops = '0;
+  begin
+    logic [OPCODE_W-1:0] opcodes[6] = '{
+        LSU_LD_U8,
+        LSU_LD_S8,
+        LSU_LD_U16,
+        LSU_LD_S16,
+        LSU_LD_32,
+        LSU_LDCG_S8
+    };
+    word_t expected[6][4] = '{
+        '{32'h01, 32'h7F, 32'hF1, 32'h80},
+        '{32'h01, 32'h7F, 32'hFFFF_FFF1, 32'hFFFF_FF80},
+        '{32'h7F01, 0, 32'h80F1, 0},
+        '{32'h7F01, 0, 32'hFFFF_80F1, 0},
+        '{32'h80F1_7F01, 0, 0, 0},
+        '{32'h01, 32'h7F, 32'hFFFF_FFF1, 32'hFFFF_FF80}
+    };
+    foreach (opcodes[i]) begin
+      for (int offset = 0; offset < 4; offset++) begin
+        d.opcode = opcodes[i];
+        for (int l = 0; l < NUM_LANES; l++) ops[0][l] = base + word_t'(offset);
+        u = m.accept(d, ops, 0);
+        if (expected[i][offset] == 0 && u.faulted == '0)
+          fail($sformatf("selftest: opcode %02h offset %0d should be misaligned", d.opcode, offset
+               ));
+        if (expected[i][offset] != 0 && u.data[0] !== expected[i][offset])
+          fail($sformatf(
+               "selftest: opcode %02h offset %0d gives %08h, expected %08h",
+               d.opcode,
+               offset,
+               u.data[0],
+               expected[i][offset]
+               ));
+        if (expected[i][offset] == 0 && (!u.has_error || u.first[0].cause != LSU_ERR_MISALIGNED
+            || u.first[0].lane != 0 || u.data[0] !== 0))
+          fail("selftest: a misaligned lane has the wrong record or data");
+      end
+    end
+  end
+
+  // Two lanes of one store on one byte: the higher lane wins
+  m.expected_writes.delete();
+  d.opcode = LSU_ST_8;
+  d.dst_en = 1'b0;
+  d.mask = '0;
+  d.mask[1] = 1'b1;
+  d.mask[NUM_LANES-1] = 1'b1;
+  ops[0][1] = base + 5;
+  ops[0][NUM_LANES-1] = base + 5;
+  ops[1][1] = 32'h0000_00AA;
+  ops[1][NUM_LANES-1] = 32'h0000_00BB;
+  u = m.accept(d, ops, 0);
+  if (m.gbyte(
+          base + 5
+      ) !== 8'hBB || m.expected_writes.size() != 1 || m.expected_writes[0].byte_en !=
+          (line_mask_t'(1) << ((base + 5) % LINE_BYTES)) || u.data[1] !== 0)
+    fail("selftest: overlapping store lanes");
+
+  // Lines in the order of their lowest lane
+  d.opcode = LSU_LD_32;
+  d.dst_en = 1'b1;
+  d.mask = '0;
+  d.mask[2:0] = 3'b111;
+  ops[0][0] = base + LINE_BYTES;
+  ops[0][1] = base;
+  ops[0][2] = base + LINE_BYTES + 4;
+  u = m.accept(d, ops, 0);
+  first_line = line_of(base + LINE_BYTES);
+  if (u.lines.size() != 2 || u.lines[0] != first_line || u.lines[1] != first_line - 1)
+    fail("selftest: line order");
+
+  // Conflict degrees
+  begin
+    lane_words_t a;
+    int degree;
+    a = addr_same(shared_addr(3, 1));
+    degree = m.degree('1, a);
+    if (degree != 1) fail($sformatf("selftest: broadcast degree %0d", degree));
+    for (int l = 0; l < NUM_LANES; l++) a[l] = shared_addr(l, l);
+    degree = m.degree('1, a);
+    if (degree != 1) fail($sformatf("selftest: one lane a bank, degree %0d", degree));
+    for (int k = 2; k <= NUM_LANES; k *= 2) begin
+      a = addr_conflict(k);
+      degree = m.degree('1, a);
+      if (degree != k) fail($sformatf("selftest: %0d-way conflict gives degree %0d", k, degree));
+    end
+    // Two lanes on one word and a third on another row of the bank
+    a = addr_same(shared_addr(0, 0));
+    a[NUM_LANES-1] = shared_addr(0, 2, 2);
+    degree = m.degree('1, a);
+    if (degree != 2) fail($sformatf("selftest: two words in a bank, degree %0d", degree));
+  end
+
+  // Lane faults: the lowest faulted lane is the first error
+  d.opcode = LSU_LDS_32;
+  d.mask   = '1;
+  for (int l = 0; l < NUM_LANES; l++) ops[0][l] = shared_addr(l, 0);
+  ops[0][NUM_LANES-1] = word_t'(SHARED_BYTES);
+  ops[0][NUM_LANES-2] = shared_addr(1, 0, 2);
+  u = m.accept(d, ops, 0);
+  if (u.first.size() != 1 || u.first[0].cause != LSU_ERR_MISALIGNED
+      || u.first[0].lane != NUM_LANES - 2 || !u.out_of_range[NUM_LANES-1])
+    fail("selftest: shared lane faults");
+  d.opcode = 8'h03;
+  d.mask = '0;
+  d.mask[NUM_LANES-1:1] = '1;
+  u = m.accept(d, ops, 0);
+  if (u.access != '0 || u.first.size() != 1 || u.first[0].cause != LSU_ERR_OPCODE
+      || u.first[0].lane != 1)
+    fail("selftest: unknown opcode");
+  foreach (m.inflight[i])
+    if (m.inflight[i].op.valid != lsu_decode(m.inflight[i].disp.opcode).valid)
+      fail("selftest: decode");
+
+  // Read errors return 0 on every lane of the line
+  f.read_error[line_of(base)] = 1'b1;
+  d.opcode = LSU_LD_32;
+  d.mask = '1;
+  for (int l = 0; l < NUM_LANES; l++) ops[0][l] = base + word_t'((l % 2) * LINE_BYTES);
+  u = m.accept(d, ops, 0);
+  if (u.data[0] !== 0 || u.data[1] === 0 || u.causes != (1 << LSU_ERR_MEM_READ)
+      || u.first[0].addr != (base & ~word_t'(LINE_BYTES - 1)))
+    fail("selftest: read error");
+
+  // Shared bytes are known only once written
+  m.reset();
+  d.opcode = LSU_STS_8;
+  d.mask = 1;
+  ops[0][0] = shared_addr(2, 3, 1);
+  ops[1][0] = 32'h0000_0081;
+  u = m.accept(d, ops, 0);
+  d.opcode = LSU_LDS_S8;
+  u = m.accept(d, ops, 0);
+  if (!u.known[0] || u.data[0] !== 32'hFFFF_FF81) fail("selftest: shared byte");
+  d.opcode = LSU_LDS_32;
+  ops[0][0] = shared_addr(2, 3);
+  u = m.accept(d, ops, 0);
+  if (u.known[0]) fail("selftest: a partly written shared word counts as known");
+
+  // Counters
+  if (m.uops != 3 || m.line_accesses != 0 || m.shared_replay != 0)
+    fail($sformatf("selftest: counters %0d %0d %0d", m.uops, m.line_accesses, m.shared_replay));
+  d.opcode = LSU_LDS_32;
+  d.mask   = '1;
+  a_conflict_ops(ops, 4);
+  u = m.accept(d, ops, 0);
+  d.opcode = LSU_LD_32;
+  for (int l = 0; l < NUM_LANES; l++) ops[0][l] = base + word_t'((l % 3) * LINE_BYTES);
+  u = m.accept(d, ops, 0);
+  if (m.shared_replay != 3 || m.line_accesses != 3 || m.load_lines != 3)
+    fail($sformatf("selftest: counters %0d %0d %0d", m.shared_replay, m.line_accesses, m.load_lines
+         ));
+endtask
+
+function automatic void a_conflict_ops(ref operands_t ops, input int k);
+  lane_words_t a = addr_conflict(k);
+  for (int l = 0; l < NUM_LANES; l++) ops[0][l] = a[l];
+endfunction
+
+// A few loads and stores
+task automatic test_smoke();
+  start_clean();
+  send_wait(make_req(0, LSU_LD_32, addr_line(0)));
+  send_wait(make_req(1, LSU_ST_32, addr_line(0)));
+  send_wait(make_req(2, LSU_LD_32, addr_line(0)));
+  send_wait(make_req(3, LSU_STS_32, addr_conflict(1)));
+  send_wait(make_req(4, LSU_LDS_32, addr_conflict(1)));
+  final_checks();
+endtask
+
+// Fully coalesced loads and stores, with the exact hit and miss counts
+task automatic test_coalesced();
+  int lines = 8;
+  start_clean();
+  for (int i = 0; i < lines; i++) send_wait(make_req(i % NUM_WARPS, LSU_LD_32, addr_line(i)));
+  for (int i = 0; i < lines; i++) send_wait(make_req(i % NUM_WARPS, LSU_LD_32, addr_line(i)));
+  if (mem.reads != lines) fail($sformatf("coalesced: %0d reads, expected %0d", mem.reads, lines));
+  for (int i = 0; i < lines; i++) send_wait(make_req(i % NUM_WARPS, LSU_ST_32, addr_line(i)));
+  if (mem.writes != lines)
+    fail($sformatf("coalesced: %0d writes, expected %0d", mem.writes, lines));
+  // The stores invalidated the lines
+  for (int i = 0; i < lines; i++) send_wait(make_req(i % NUM_WARPS, LSU_LD_32, addr_line(i)));
+  check_counters(lines, 2 * lines, 0);
+  // The same again back to back, under backpressure
+  backpressure(3);
+  for (int i = 0; i < 4 * lines; i++)
+    send(make_req(i % NUM_WARPS, (i % 3 == 1) ? LSU_ST_32 : LSU_LD_32, addr_line(i % lines)));
+  final_checks();
+endtask
+
+// Strides of 2, 4 and 32 words, loads and stores
+task automatic test_strides();
+  int strides[3] = '{2, 4, 32};
+  start_clean();
+  foreach (strides[s]) begin
+    int stride = strides[s] * WORD_BYTES;
+    word_t base = line_addr(100 * (s + 1));
+    send_wait(make_req(s, LSU_ST_32, addr_stride(base, stride)));
+    send_wait(make_req(s + 1, LSU_LD_32, addr_stride(base, stride)));
+    send_wait(make_req(s + 2, LSU_LD_32, addr_stride(base + 4, stride), random_mask()));
+    send_wait(make_req(s + 3, LSU_ST_16, addr_stride(base + 2, stride), random_mask()));
+    send_wait(make_req(s + 4, LSU_LD_S16, addr_stride(base + 2, stride)));
+  end
+  backpressure(2);
+  for (int i = 0; i < 60; i++) begin
+    int stride = strides[i%3] * WORD_BYTES;
+    send(make_req(
+         i % NUM_WARPS,
+         (i % 4 == 0) ? LSU_ST_32 : LSU_LD_32,
+         addr_stride(
+             line_addr(100 * (i % 3 + 1)), stride
+         ),
+         random_mask()
+         ));
+  end
+  final_checks();
+endtask
+
+// Every lane on one address
+task automatic test_same_address();
+  word_t a = line_addr(7) + 12;
+  start_clean();
+  send_wait(make_req(0, LSU_LD_32, addr_same(a)));
+  send_wait(make_req(1, LSU_ST_32, addr_same(a)));
+  send_wait(make_req(2, LSU_LD_32, addr_same(a)));
+  send_wait(make_req(3, LSU_ST_8, addr_same(a + 3)));
+  send_wait(make_req(4, LSU_LD_S8, addr_same(a + 3)));
+  send_wait(make_req(5, LSU_LD_U16, addr_same(a + 2)));
+  send_wait(make_req(0, LSU_STS_32, addr_same(shared_addr(5, 9))));
+  send_wait(make_req(1, LSU_LDS_32, addr_same(shared_addr(5, 9))));
+  send_wait(make_req(2, LSU_STS_16, addr_same(shared_addr(5, 9, 2))));
+  send_wait(make_req(3, LSU_LDS_S16, addr_same(shared_addr(5, 9, 2))));
+  send_wait(make_req(4, LSU_LDS_U8, addr_same(shared_addr(5, 9, 1))));
+  final_checks();
+endtask
+
+// Random scatter over a few pages
+task automatic test_scatter();
+  start_clean();
+  backpressure(2);
+  for (int i = 0; i < 300; i++) begin
+    lane_words_t a;
+    int kind = rng.range(0, 3);
+    logic [OPCODE_W-1:0] opcode;
+    for (int l = 0; l < NUM_LANES; l++)
+    a[l] = line_addr(rng.range(0, 40)) + word_t'(4 * rng.range(0, LINE_WORDS - 1));
+    case (kind)
+      0: opcode = LSU_ST_32;
+      1: opcode = GLOBAL_LOADS[rng.range(0, 4)];
+      default: opcode = LSU_LD_32;
+    endcase
+    if (opcode == LSU_LD_U16 || opcode == LSU_LD_S16)
+      for (int l = 0; l < NUM_LANES; l++) a[l] += word_t'(2 * rng.range(0, 1));
+    if (opcode == LSU_LD_U8 || opcode == LSU_LD_S8)
+      for (int l = 0; l < NUM_LANES; l++) a[l] += word_t'(rng.range(0, 3));
+    send(make_req(rng.range(0, NUM_WARPS - 1), opcode, a, random_mask()));
+  end
+  final_checks();
+endtask
+
+// Every sub-word size and sign at every byte offset, global and shared,
+// misaligned offsets included
+task automatic test_subword();
+  logic [OPCODE_W-1:0] global_ops[8] = '{
+      LSU_LD_U8,
+      LSU_LD_S8,
+      LSU_LD_U16,
+      LSU_LD_S16,
+      LSU_LD_32,
+      LSU_ST_8,
+      LSU_ST_16,
+      LSU_ST_32
+  };
+  logic [OPCODE_W-1:0] shared_ops[8] = '{
+      LSU_LDS_U8,
+      LSU_LDS_S8,
+      LSU_LDS_U16,
+      LSU_LDS_S16,
+      LSU_LDS_32,
+      LSU_STS_8,
+      LSU_STS_16,
+      LSU_STS_32
+  };
+  start_clean();
+  // Sign bits set in every byte first
+  begin
+    req_item_t it = make_req(0, LSU_ST_32, addr_line(3));
+    for (int l = 0; l < NUM_LANES; l++) set_data(it, l, 32'h8091_A2F3 ^ word_t'(l << 4));
+    send_wait(it);
+    it = make_req(0, LSU_STS_32, addr_conflict(1, 2));
+    for (int l = 0; l < NUM_LANES; l++) set_data(it, l, 32'hF3A2_9180 ^ word_t'(l << 12));
+    send_wait(it);
+  end
+  for (int offset = 0; offset < WORD_BYTES; offset++) begin
+    foreach (global_ops[i]) begin
+      lane_words_t a = addr_line(3, offset);
+      send_wait(make_req(i % NUM_WARPS, global_ops[i], a));
+      send_wait(make_req((i + 1) % NUM_WARPS, LSU_LD_32, addr_line(3)));
+    end
+    foreach (shared_ops[i]) begin
+      lane_words_t a = addr_conflict(1, 2);
+      for (int l = 0; l < NUM_LANES; l++) a[l] += word_t'(offset);
+      send_wait(make_req(i % NUM_WARPS, shared_ops[i], a));
+      send_wait(make_req((i + 1) % NUM_WARPS, LSU_LDS_32, addr_conflict(1, 2)));
+    end
+  end
+  // Mixed offsets within one micro-op
+  for (int i = 0; i < 40; i++) begin
+    lane_words_t a = addr_line(3);
+    logic [OPCODE_W-1:0] opcode = global_ops[rng.range(0, 7)];
+    int bytes = size_bytes(lsu_size_e'(opcode[1:0]));
+    for (int l = 0; l < NUM_LANES; l++)
+    a[l] += word_t'(bytes * rng.range(0, WORD_BYTES / bytes - 1));
+    send(make_req(i % NUM_WARPS, opcode, a, random_mask()));
+  end
+  final_checks();
+endtask
+
+// Two lanes of one store on one byte: the higher lane's byte stays
+task automatic test_store_overlap();
+  start_clean();
+  for (int i = 0; i < 12; i++) begin
+    int low = rng.range(0, NUM_LANES - 2);
+    int high = rng.range(low + 1, NUM_LANES - 1);
+    lanes_t mask = '0;
+    word_t g = line_addr(20 + i % 3) + word_t'(rng.range(0, LINE_BYTES - 1));
+    word_t s = shared_addr(rng.range(0, SHARED_BANKS - 1), rng.range(0, 3), rng.range(0, 3));
+    req_item_t it;
+    mask[low]  = 1'b1;
+    mask[high] = 1'b1;
+    if (i % 2) mask |= random_mask();
+    it = make_req(i % NUM_WARPS, LSU_ST_8, addr_same(g), mask);
+    send_wait(it);
+    send_wait(make_req(i % NUM_WARPS, LSU_LD_U8, addr_same(g)));
+    it = make_req(i % NUM_WARPS, LSU_STS_8, addr_same(s), mask);
+    send_wait(it);
+    send_wait(make_req(i % NUM_WARPS, LSU_LDS_U8, addr_same(s)));
+    // Halfwords that cover each other exactly
+    it = make_req(i % NUM_WARPS, LSU_ST_16, addr_same(g & ~word_t'(1)), mask);
+    send_wait(it);
+    send_wait(make_req(i % NUM_WARPS, LSU_LD_32, addr_same(g & ~word_t'(3))));
+  end
+  final_checks();
+endtask
+
+// Misaligned lanes, shared lanes out of range, unknown opcodes and a
+// micro-op with every lane faulted
+task automatic test_lane_faults();
+  logic [OPCODE_W-1:0] unknown[10] = '{
+      8'h03,
+      8'h06,
+      8'h07,
+      8'h0C,
+      8'h0E,
+      8'h16,
+      8'h26,
+      8'h28,
+      8'h30,
+      8'h42
+  };
+  start_clean();
+
+  // Misaligned lanes among good ones
+  begin
+    lane_words_t a = addr_line(30);
+    a[1] += 2;
+    a[NUM_LANES-1] += 1;
+    send_wait(make_req(1, LSU_LD_32, a));
+    a = addr_line(30, 2);
+    a[0] += 1;
+    send_wait(make_req(2, LSU_ST_16, a));
+    send_wait(make_req(2, LSU_LD_32, addr_line(30)));
+  end
+  check_error_registers();
+  clear_errors();
+
+  // Shared lanes at and past the shared size
+  begin
+    lane_words_t a = addr_conflict(1);
+    a[2] = word_t'(SHARED_BYTES);
+    a[3] = word_t'(SHARED_BYTES) - 4;
+    a[NUM_LANES-1] = 32'hFFFF_FFFC;
+    send_wait(make_req(3, LSU_STS_32, a));
+    send_wait(make_req(3, LSU_LDS_32, a));
+  end
+  check_error_registers();
+  clear_errors();
+
+  // Unknown opcodes fault every active lane
+  foreach (unknown[i])
+    send_wait(make_req(i % NUM_WARPS, unknown[i], addr_line(31), random_mask() | 1));
+  check_error_registers();
+  clear_errors();
+
+  // Every lane faulted, and an empty mask without error
+  send_wait(make_req(4, LSU_LD_32, addr_line(32, 1)));
+  send_wait(make_req(5, LSU_STS_32, addr_same(word_t'(SHARED_BYTES + 64))));
+  send_wait(make_req(6, LSU_LD_32, addr_line(32), '0));
+  send_wait(make_req(6, LSU_ST_32, addr_line(32), '0));
+  check_error_registers();
+
+  // ERR_COUNT over several errors, then clear
+  for (int i = 0; i < 5; i++) send(make_req(i, LSU_LD_U16, addr_line(33, 1)));
+  check_error_registers();
+  clear_errors();
+  check_error_registers();
+  final_checks();
+endtask
+
+// Hit after miss, and a hit whose result returns while a miss is held
+task automatic test_hit_under_miss();
+  done_t d;
+  int unsigned miss_pc, hit_pc;
+  start_clean();
+  send_wait(make_req(0, LSU_LD_32, addr_line(40)));
+  send_wait(make_req(1, LSU_LD_32, addr_line(40)));
+  check_counters(1, 1, 0);
+  if (mem.reads != 1) fail("hit after miss: the second load read memory");
+
+  mem.hold_reads = 1;
+  miss_pc = next_pc;
+  send(make_req(2, LSU_LD_32, addr_line(41)));
+  wait_reads(2);
+  hit_pc = next_pc;
+  send(make_req(3, LSU_LD_32, addr_line(40)));
+  // Same warp too: order within a warp covers performing, not returning
+  send(make_req(2, LSU_LD_S16, addr_line(40, 2)));
+  wait_returned(returned + 2);
+  d = find_done(hit_pc);
+  if (d.uop == null || find_done(miss_pc).uop != null)
+    fail("hit under miss: the hit did not return while the miss was held");
+  else if (d.valid_cycle - d.uop.accept_cycle > HIT_LATENCY)
+    fail($sformatf("hit under miss: the hit took %0d cycles", d.valid_cycle - d.uop.accept_cycle));
+  mem.hold_reads = 0;
+  wait_idle();
+  check_counters(3, 2, 0);
+  final_checks();
+endtask
+
+// Merges up to the target limit, and one more that waits for the fill
+task automatic test_merge_limit();
+  longint merges, full;
+  start_clean();
+  for (int k = 1; k <= MSHR_TARGETS + 1; k++) begin
+    int line = 50 + k;
+    int reads = mem.reads;
+    mem.hold_reads = 1;
+    clear_counters();
+    for (int i = 0; i < k; i++) send(make_req(i % NUM_WARPS, LSU_LD_32, addr_line(line, 0)));
+    wait_accepted(accepted + k);
+    wait_reads(reads + 1);
+    wait_cycles(40);
+    if (mem.reads != reads + 1)
+      fail($sformatf("merge: %0d loads of one line sent %0d reads", k, mem.reads - reads));
+    if (returned != accepted - k) fail("merge: a load returned before its fill");
+    mem.hold_reads = 0;
+    wait_idle();
+    read_counter(LSU_ADDR_MERGES, merges);
+    read_counter(LSU_ADDR_MSHR_FULL, full);
+    if (k <= MSHR_TARGETS) begin
+      check_counters(0, 1, k - 1);
+      if (merges == k - 1) cover_test.targets[k] = 1'b1;
+      if (full != 0) fail($sformatf("merge: MSHR_FULL %0d with %0d targets", full, k));
+    end else begin
+      // The last one waits for a target and hits once the fill is in
+      check_counters(1, 1, MSHR_TARGETS - 1);
+      if (full == 0) fail("merge: MSHR_FULL did not count the load that waited for a target");
+    end
+  end
+  final_checks();
+endtask
+
+// A line more than there are MSHRs waits until one frees
+task automatic test_mshr_limit();
+  lane_words_t a;
+  lanes_t mask = '0;
+  longint full;
+  start_clean();
+  if (NUM_LANES <= NUM_MSHRS) begin
+    fail("mshr: the micro-op needs more lanes than there are MSHRs");
+    return;
+  end
+  for (int l = 0; l <= NUM_MSHRS; l++) begin
+    a[l] = line_addr(60 + l) + word_t'(4 * l % LINE_BYTES);
+    mask[l] = 1'b1;
+  end
+  mem.hold_reads = 1;
+  send(make_req(0, LSU_LD_32, a, mask));
+  wait_reads(NUM_MSHRS);
+  wait_cycles(50);
+  if (mem.reads != NUM_MSHRS || mem.reads_out != NUM_MSHRS)
+    fail($sformatf("mshr: %0d reads with %0d MSHRs", mem.reads, NUM_MSHRS));
+  mem.read_budget = 1;
+  wait_reads(NUM_MSHRS + 1);
+  wait_cycles(20);
+  if (mem.reads != NUM_MSHRS + 1) fail("mshr: the waiting line was not read once an MSHR freed");
+  mem.hold_reads = 0;
+  wait_idle();
+  read_counter(LSU_ADDR_MSHR_FULL, full);
+  if (full == 0) fail("mshr: MSHR_FULL did not count");
+  check_counters(0, NUM_MSHRS + 1, 0);
+  final_checks();
+endtask
+
+// Eviction order in one set: lines filled in order, the first goes first,
+// and the line used last survives the next fill
+task automatic test_eviction();
+  int base_line = 5;
+  int reads;
+  start_clean();
+  for (int way = 0; way <= L1_WAYS; way++)
+    send_wait(make_req(way, LSU_LD_32, addr_line(same_set(base_line, way))));
+  reads = mem.reads;
+  for (int way = 1; way <= L1_WAYS; way++)
+    send_wait(make_req(way, LSU_LD_32, addr_line(same_set(base_line, way))));
+  if (mem.reads != reads) fail("eviction: a line filled after the first was evicted");
+  send_wait(make_req(0, LSU_LD_32, addr_line(same_set(base_line, 0))));
+  if (mem.reads != reads + 1) fail("eviction: the first line filled was not the one evicted");
+  check_counters(L1_WAYS, L1_WAYS + 2, 0);
+
+  // The line used last stays over the next fill
+  invalidate_l1();
+  clear_counters();
+  for (int way = 0; way < L1_WAYS; way++)
+    send_wait(make_req(way, LSU_LD_32, addr_line(same_set(base_line + 1, way))));
+  send_wait(make_req(0, LSU_LD_32, addr_line(same_set(base_line + 1, 0))));
+  send_wait(make_req(1, LSU_LD_32, addr_line(same_set(base_line + 1, L1_WAYS))));
+  reads = mem.reads;
+  send_wait(make_req(2, LSU_LD_32, addr_line(same_set(base_line + 1, 0))));
+  if (mem.reads != reads) fail("eviction: the line used last was evicted");
+  check_counters(2, L1_WAYS + 1, 0);
+  final_checks();
+endtask
+
+// A store to a line whose fill is in flight, then a load of it from
+// another warp: the fill answers only the older load
+task automatic test_store_fill_in_flight();
+  start_clean();
+  for (int round = 0; round < 4; round++) begin
+    int line = 70 + round;
+    mem.hold_reads = 1;
+    send(make_req(0, LSU_LD_32, addr_line(line)));
+    wait_reads(mem.reads + 1);
+    send(make_req(1, round % 2 ? LSU_ST_8 : LSU_ST_32, addr_line(line, round % 2 ? 3 : 0)));
+    send(make_req(2, LSU_LD_32, addr_line(line)));
+    wait_accepted(accepted + 2);
+    wait_cycles(10 * round);
+    mem.hold_reads = 0;
+    wait_idle();
+    // The line must not hold the old data now
+    send_wait(make_req(3, LSU_LD_32, addr_line(line)));
+  end
+  final_checks();
+endtask
+
+// A load right after a store of the same warp, cached and not
+task automatic test_load_after_store();
+  start_clean();
+  for (int i = 0; i < 16; i++) begin
+    int line = 80 + i % 4;
+    logic [OPCODE_W-1:0] st = GLOBAL_STORES[i%3];
+    logic [OPCODE_W-1:0] ld = GLOBAL_LOADS[i%5];
+    int offset = (i % 3 == 2) ? 0 : (i % 3 == 1) ? 2 * (i % 2) : i % 4;
+    int ld_offset = (i % 5 == 2) ? 0 : (i % 5 == 1 || i % 5 == 4) ? 2 * ((i / 2) % 2) : (i / 2) % 4;
+    if (i >= 8) send_wait(make_req(i % NUM_WARPS, LSU_LD_32, addr_line(line)));
+    send(make_req(i % NUM_WARPS, st, addr_line(line, offset), random_mask()));
+    send(make_req(i % NUM_WARPS, ld, addr_line(line, ld_offset)));
+    send(make_req(i % NUM_WARPS, LSU_LD_32, addr_line(line)));
+    wait_idle();
+  end
+  backpressure(3);
+  for (int i = 0; i < 100; i++) begin
+    int w = rng.range(0, 3);
+    int line = 80 + rng.range(0, 3);
+    send(make_req(w, rng.percent(40) ? LSU_ST_32 : LSU_LD_32, addr_line(line), random_mask()));
+  end
+  final_checks();
+endtask
+
+// LD.CG never hits, never merges and installs nothing
+task automatic test_bypass();
+  int reads;
+  start_clean();
+  send_wait(make_req(0, LSU_LD_32, addr_line(90)));
+  reads = mem.reads;
+  send_wait(make_req(1, LSU_LDCG_32, addr_line(90)));
+  if (mem.reads != reads + 1) fail("bypass: LD.CG of a cached line did not read memory");
+  send_wait(make_req(2, LSU_LDCG_S8, addr_line(91, 3)));
+  send_wait(make_req(3, LSU_LD_32, addr_line(91)));
+  if (mem.reads != reads + 3) fail("bypass: an LD.CG fill was installed");
+  check_counters(0, 4, 0);
+
+  // No merge either way while a read is held
+  clear_counters();
+  reads = mem.reads;
+  mem.hold_reads = 1;
+  send(make_req(0, LSU_LD_32, addr_line(92)));
+  send(make_req(1, LSU_LDCG_32, addr_line(92)));
+  send(make_req(2, LSU_LDCG_U16, addr_line(93, 2)));
+  send(make_req(3, LSU_LDCG_U16, addr_line(93, 2)));
+  send(make_req(4, LSU_LD_32, addr_line(93)));
+  wait_reads(reads + 5);
+  wait_cycles(30);
+  if (mem.reads != reads + 5) fail("bypass: an LD.CG merged or took a merge");
+  mem.hold_reads = 0;
+  wait_idle();
+  check_counters(0, 5, 0);
+  backpressure(2);
+  for (int i = 0; i < 60; i++)
+    send(make_req(
+         i % NUM_WARPS,
+         rng.percent(
+             50
+         ) ? BYPASS_LOADS[rng.range(
+             0, 4
+         )] : LSU_LD_32,
+         addr_line(
+             92 + rng.range(0, 3), 0)
+         ));
+  final_checks();
+endtask
+
+// Mixed traffic over a few lines, for the register tests in mid-traffic
+function automatic void traffic(int count, int first_line, int lines);
+  for (int i = 0; i < count; i++) begin
+    int line = first_line + rng.range(0, lines - 1);
+    int kind = rng.range(0, 9);
+    logic [OPCODE_W-1:0] opcode = kind < 6 ? LSU_LD_32 : kind < 8 ? LSU_ST_32 : LSU_LDCG_32;
+    send(make_req(rng.range(0, NUM_WARPS - 1), opcode, addr_line(line), random_mask()));
+  end
+endfunction
+
+// INVALIDATE in mid-traffic, then every line misses
+task automatic test_invalidate();
+  int reads;
+  start_clean();
+  backpressure(2);
+  traffic(200, 100, 6);
+  for (int i = 0; i < 6; i++) begin
+    wait_cycles(rng.range(20, 60));
+    invalidate_l1();
+  end
+  wait_idle();
+  backpressure(0);
+  for (int i = 0; i < 4; i++) send_wait(make_req(0, LSU_LD_32, addr_line(110 + i)));
+  reads = mem.reads;
+  invalidate_l1();
+  for (int i = 0; i < 4; i++) send_wait(make_req(0, LSU_LD_32, addr_line(110 + i)));
+  if (mem.reads != reads + 4) fail("invalidate: a line hit after INVALIDATE");
+  // Invalidate with fills in flight: they must not install
+  mem.hold_reads = 1;
+  for (int i = 0; i < 4; i++) send(make_req(i, LSU_LD_32, addr_line(115 + i)));
+  wait_reads(reads + 8);
+  invalidate_l1();
+  mem.hold_reads = 0;
+  wait_idle();
+  reads = mem.reads;
+  for (int i = 0; i < 4; i++) send_wait(make_req(0, LSU_LD_32, addr_line(115 + i)));
+  if (mem.reads != reads + 4) fail("invalidate: a fill in flight at INVALIDATE was installed");
+  final_checks();
+endtask
+
+// L1 disabled and enabled in mid-traffic
+task automatic test_l1_disable();
+  int reads;
+  longint hits;
+  start_clean();
+  backpressure(2);
+  traffic(200, 120, 6);
+  for (int i = 0; i < 6; i++) begin
+    wait_cycles(rng.range(20, 60));
+    set_l1_enable(i % 2);
+  end
+  wait_idle();
+  backpressure(0);
+  set_l1_enable(0);
+  clear_counters();
+  for (int i = 0; i < 8; i++) send_wait(make_req(0, LSU_LD_32, addr_line(130 + i % 2)));
+  read_counter(LSU_ADDR_HITS, hits);
+  if (hits != 0) fail($sformatf("l1 disable: %0d hits with the L1 disabled", hits));
+  // A store while disabled must not leave a stale line behind
+  set_l1_enable(1);
+  send_wait(make_req(0, LSU_LD_32, addr_line(132)));
+  set_l1_enable(0);
+  send_wait(make_req(1, LSU_ST_32, addr_line(132)));
+  set_l1_enable(1);
+  send_wait(make_req(2, LSU_LD_32, addr_line(132)));
+  // A fill in flight when the L1 is disabled
+  reads = mem.reads;
+  mem.hold_reads = 1;
+  send(make_req(3, LSU_LD_32, addr_line(133)));
+  wait_reads(reads + 1);
+  set_l1_enable(0);
+  mem.hold_reads = 0;
+  wait_idle();
+  set_l1_enable(1);
+  send_wait(make_req(4, LSU_LD_32, addr_line(133)));
+  final_checks();
+endtask
+
+// Shared accesses without conflict, with 2-way and 32-way conflicts and
+// with broadcast, with the exact replay count
+task automatic test_shared_conflicts();
+  start_clean();
+  for (int k = 1; k <= NUM_LANES; k *= 2) begin
+    send_wait(make_req(0, LSU_STS_32, addr_conflict(k)));
+    send_wait(make_req(1, LSU_LDS_32, addr_conflict(k)));
+  end
+  // Broadcast: every lane on one word, and groups on one word per bank
+  send_wait(make_req(2, LSU_LDS_32, addr_same(shared_addr(7, 3))));
+  begin
+    lane_words_t a;
+    for (int l = 0; l < NUM_LANES; l++) a[l] = shared_addr(l % 4, 1 + l % 4, 0);
+    send_wait(make_req(3, LSU_LDS_32, a));
+    for (int l = 0; l < NUM_LANES; l++) a[l] = shared_addr(0, l % 2, 0);
+    send_wait(make_req(3, LSU_STS_32, a));
+    send_wait(make_req(3, LSU_LDS_32, a));
+  end
+  // Random patterns under backpressure
+  backpressure(2);
+  for (int i = 0; i < 80; i++) begin
+    lane_words_t a;
+    int rows = rng.range(1, 4);
+    int banks = rng.range(1, SHARED_BANKS);
+    for (int l = 0; l < NUM_LANES; l++)
+    a[l] = shared_addr(rng.range(0, banks - 1), rng.range(0, rows - 1));
+    send(make_req(i % NUM_WARPS, rng.percent(30) ? LSU_STS_32 : LSU_LDS_32, a, random_mask()));
+  end
+  final_checks();
+endtask
+
+// Back-to-back sub-word stores to one word, then a word load right behind,
+// from one warp and from two
+task automatic test_shared_subword_stores();
+  start_clean();
+  for (int warps = 1; warps <= 2; warps++) begin
+    for (int first = 0; first < WORD_BYTES; first++) begin
+      for (int second = 0; second < WORD_BYTES; second++) begin
+        word_t a = shared_addr(first + 4 * second, 5 + warps);
+        req_item_t it;
+        send_wait(make_req(0, LSU_STS_32, addr_same(a)));
+        it = make_req(0, LSU_STS_8, addr_same(a + first), 1);
+        send(it);
+        it = make_req(warps - 1, LSU_STS_8, addr_same(a + second), 1);
+        send(it);
+        send(make_req(0, LSU_LDS_32, addr_same(a), 1));
+        wait_idle();
+      end
+    end
+    // Every byte of one word back to back, halfwords mixed in
+    for (int round = 0; round < 4; round++) begin
+      word_t a = shared_addr(round, 9 + warps);
+      for (int b = 0; b < WORD_BYTES; b++)
+      send(make_req(b % warps, LSU_STS_8, addr_same(a + b), 1));
+      send(make_req(0, LSU_LDS_32, addr_same(a), 1));
+      send(make_req(1 % warps, LSU_STS_16, addr_same(a + 2 * (round % 2)), 1));
+      send(make_req(0, LSU_STS_8, addr_same(a + round), 1));
+      send(make_req(1 % warps, LSU_LDS_S16, addr_same(a + 2), 1));
+      send(make_req(0, LSU_LDS_32, addr_same(a), 1));
+      wait_idle();
+    end
+    // Whole warps of sub-word stores on the words of every bank
+    for (int b = 0; b < WORD_BYTES; b++) begin
+      lane_words_t a = addr_conflict(1, 12);
+      for (int l = 0; l < NUM_LANES; l++) a[l] += word_t'(b);
+      send(make_req(b % warps, LSU_STS_8, a));
+    end
+    send(make_req(0, LSU_LDS_32, addr_conflict(1, 12)));
+    wait_idle();
+  end
+  final_checks();
+endtask
+
+// L1 of the design review: a load to a line whose fill has passed, with the
+// L1 disabled, after a bypass load and after an error fill, arriving over a
+// sweep of cycles around the fill
+task automatic test_review_fill_then_load();
+  start_clean();
+  for (int variant = 0; variant < 3; variant++) begin
+    if (variant == 0) set_l1_enable(0);
+    else set_l1_enable(1);
+    for (int offset = -4; offset <= 8; offset++) begin
+      int line = 200 + variant * 20 + offset + 4;
+      longint release_cycle;
+      if (variant == 2) faults.read_error[line_of(line_addr(line))] = 1'b1;
+      mem.hold_reads = 1;
+      send(make_req(0, variant == 1 ? LSU_LDCG_32 : LSU_LD_32, addr_line(line)));
+      wait_reads(mem.reads + 1);
+      wait_cycles(4);
+      release_cycle  = cycle + 6;
+      mem.release_at = release_cycle;
+      mem.hold_reads = 0;
+      begin
+        req_item_t it = make_req(1, LSU_LD_32, addr_line(line));
+        it.not_before = release_cycle + offset;
+        send(it);
+      end
+      wait_idle();
+      if (mem.last_resp_cycle < release_cycle)
+        fail("review fill: the fill was answered before its release");
+    end
+  end
+  set_l1_enable(1);
+  faults.clear();
+  final_checks();
+endtask
+
+// L4 of the design review: a misaligned micro-op and an error fill around
+// the same cycle, and a micro-op with two error lines, each one event
+task automatic test_review_error_events();
+  int events;
+  start_clean();
+  for (int offset = -6; offset <= 6; offset++) begin
+    int line = 300 + offset + 6;
+    longint release_cycle;
+    lane_words_t a = addr_line(320);
+    faults.read_error[line_of(line_addr(line))] = 1'b1;
+    mem.hold_reads = 1;
+    send(make_req(0, LSU_LD_32, addr_line(line)));
+    wait_reads(mem.reads + 1);
+    wait_cycles(4);
+    release_cycle  = cycle + 6;
+    mem.release_at = release_cycle;
+    mem.hold_reads = 0;
+    a[2] += 2;
+    begin
+      req_item_t it = make_req(1, LSU_LD_32, a);
+      it.not_before = release_cycle + offset;
+      send(it);
+    end
+    wait_idle();
+  end
+  check_error_registers();
+  clear_errors();
+
+  // Two error lines in one micro-op, and one error line merged by several
+  events = error_events;
+  faults.read_error[line_of(line_addr(330))] = 1'b1;
+  faults.read_error[line_of(line_addr(331))] = 1'b1;
+  send_wait(make_req(2, LSU_LD_32, addr_lines(330, 2)));
+  send_wait(make_req(3, LSU_LD_32, addr_lines(329, 4)));
+  mem.hold_reads = 1;
+  for (int i = 0; i < MSHR_TARGETS; i++) send(make_req(i, LSU_LD_S8, addr_line(330, i % 4)));
+  wait_accepted(accepted + MSHR_TARGETS);
+  wait_cycles(20);
+  mem.hold_reads = 0;
+  wait_idle();
+  if (error_events != events + 2 + MSHR_TARGETS)
+    fail($sformatf(
+         "review errors: %0d events, expected %0d", error_events - events, 2 + MSHR_TARGETS));
+  check_error_registers();
+  faults.clear();
+  final_checks();
+endtask
+
+// Result port held off until the table is full; memory answers are taken
+// all the same
+task automatic test_result_port_held();
+  int count = PMT_ENTRIES + 8;
+  start_clean();
+  send_wait(make_req(0, LSU_LD_32, addr_line(400)));
+  result_hold = 1;
+  mem.lat_max = 30;
+  for (int i = 0; i < count; i++)
+    send(make_req(
+         i % NUM_WARPS,
+         i % 3 == 0 ? LSU_LD_32 : (i % 3 == 1 ? LSU_ST_32 : LSU_LDS_32),
+         i % 3 == 2 ? addr_conflict(
+             1
+         ) : addr_line(
+             400 + i % 5)
+         ));
+  wait_accepted(1 + PMT_ENTRIES);
+  wait_cycles(200);
+  if (accepted != 1 + PMT_ENTRIES)
+    fail($sformatf(
+         "result held: %0d micro-ops accepted, the table holds %0d", accepted - 1, PMT_ENTRIES));
+  if (!mem.idle()) fail("result held: the memory answers were not all taken");
+  if (req_ready !== 1'b0) fail("result held: o_req_ready is high with the table full");
+  result_hold = 0;
+  wait_idle();
+  // Held off with random release, under memory latency
+  backpressure(2);
+  result_ready_pct = 5;
+  traffic(60, 410, 4);
+  final_checks();
+endtask
+
+// Memory answers are taken while both the result port and the request
+// channel are held
+task automatic test_response_independence();
+  int reads;
+  longint stall;
+  start_clean();
+  mem.hold_reads = 1;
+  reads = mem.reads;
+  for (int i = 0; i < 6; i++) send(make_req(i, LSU_LD_32, addr_line(420 + i)));
+  wait_reads(reads + 6);
+  result_hold = 1;
+  mem.stall_until = cycle + 400;
+  for (int i = 0; i < 6; i++) send(make_req(i, LSU_ST_32, addr_line(430 + i)));
+  wait_cycles(20);
+  mem.hold_reads = 0;
+  wait_cycles(100);
+  if (mem.reads_out != 0) fail("independence: read answers were refused while the ports were held");
+  result_hold = 0;
+  wait_idle();
+  read_counter(LSU_ADDR_MEM_STALL, stall);
+  if (stall == 0) fail("independence: MEM_STALL did not count the stores held for queue room");
+  final_checks();
+endtask
+
+// Read and write errors, merged error fills and the first-error registers
+task automatic test_mem_errors();
+  start_clean();
+  faults.read_error[line_of(line_addr(500))]  = 1'b1;
+  faults.read_error[line_of(line_addr(502))]  = 1'b1;
+  faults.write_error[line_of(line_addr(501))] = 1'b1;
+  faults.write_error[line_of(line_addr(502))] = 1'b1;
+  send_wait(make_req(0, LSU_LD_32, addr_line(500)));
+  check_error_registers();
+  send_wait(make_req(1, LSU_ST_32, addr_line(501)));
+  send_wait(make_req(2, LSU_LD_32, addr_line(501)));
+  send_wait(make_req(3, LSU_LDCG_S16, addr_line(502, 2)));
+  send_wait(make_req(4, LSU_ST_8, addr_lines(501, 3)));
+  send_wait(make_req(5, LSU_LD_U8, addr_lines(499, 4)));
+  check_error_registers();
+  clear_errors();
+  // Errors in mid-traffic, under backpressure
+  backpressure(2);
+  for (int i = 0; i < 120; i++) begin
+    int line = 498 + rng.range(0, 5);
+    send(make_req(
+         rng.range(
+             0, NUM_WARPS - 1
+         ),
+         rng.percent(
+             30
+         ) ? LSU_ST_32 : LSU_LD_32,
+         rng.percent(
+             50
+         ) ? addr_line(
+             line
+         ) : addr_lines(
+             line, 2
+         ),
+         random_mask()
+         ));
+  end
+  wait_idle();
+  check_error_registers();
+  faults.clear();
+  final_checks();
+endtask
+
+// Reset with misses and stores in flight, then a request and a register
+// access in the first cycle after it
+task automatic test_reset_in_flight();
+  logic [31:0] data;
+  bit err;
+  int reads;
+  start_clean();
+  send_wait(make_req(0, LSU_LD_32, addr_line(600)));
+  for (int round = 0; round < 4; round++) begin
+    mem.hold_reads = 1;
+    mem.lat_max = 10 * round + 1;
+    for (int i = 0; i < 6; i++) send(make_req(i, LSU_LD_32, addr_line(601 + i)));
+    for (int i = 0; i < 4; i++) send(make_req(6 + i, LSU_ST_32, addr_line(610 + i)));
+    send(make_req(10, LSU_STS_32, addr_conflict(1)));
+    wait_reads(mem.reads + 2);
+    wait_cycles(round * 3);
+    first_after_reset.push_back(make_req(11, LSU_LD_32, addr_line(600)));
+    do_reset(1 + round);
+    reads = reads_at_reset;
+    apb_access(0, LSU_ADDR_ID, 0, 0, data, err, 1);
+    if (data !== LSU_BLOCK_ID || err !== 1'b0)
+      fail($sformatf("reset: ID reads %08h in the first cycle after reset", data));
+    mem.hold_reads = 0;
+    wait_idle();
+    // Reset invalidated the L1, so the line is read again
+    if (mem.reads != reads + 1) fail("reset: a line stayed valid through reset");
+    traffic(30, 600, 8);
+    wait_idle();
+  end
+  final_checks();
+endtask
+
+// Registers: values after reset, access rules and the counter controls
+task automatic test_apb_regs();
+  logic [APB_ADDR_W-1:0] read_only[11] = '{
+      LSU_ADDR_ID,
+      LSU_ADDR_ERR_PC,
+      LSU_ADDR_ERR_ADDR,
+      LSU_ADDR_ERR_COUNT,
+      LSU_ADDR_UOPS,
+      LSU_ADDR_LINE_ACCESSES,
+      LSU_ADDR_HITS,
+      LSU_ADDR_MISSES,
+      LSU_ADDR_MERGES,
+      LSU_ADDR_MSHR_FULL,
+      LSU_ADDR_MEM_STALL
+  };
+  logic [APB_ADDR_W-1:0] unmapped[6] = '{12'h00C, 12'h024, 12'h02C, 12'h050, 12'h400, 12'hFFC};
+  longint value;
+  apb_expect(LSU_ADDR_ID, LSU_BLOCK_ID);
+  apb_expect(LSU_ADDR_CONFIG, 32'h1);
+  apb_expect(LSU_ADDR_INVALIDATE, 32'h0);
+  apb_expect(LSU_ADDR_ERR_STATUS, 32'h0);
+  apb_expect(LSU_ADDR_ERR_COUNT, 32'h0);
+  apb_expect(LSU_ADDR_COUNTER_CTRL, 32'h1);
+  apb_expect(LSU_ADDR_SHARED_REPLAY, 32'h0);
+  apb_write(LSU_ADDR_SHARED_REPLAY, 32'h0, 4'hF, 1);
+  foreach (read_only[i]) apb_write(read_only[i], 32'hFFFF_FFFF, 4'hF, 1);
+  foreach (unmapped[i]) begin
+    logic [31:0] data;
+    apb_read(unmapped[i], data, 1);
+    apb_write(unmapped[i], 32'h1, 4'hF, 1);
+  end
+  apb_expect(LSU_ADDR_ID, LSU_BLOCK_ID);
+
+  // CONFIG keeps bit 0 only
+  apb_write(LSU_ADDR_CONFIG, 32'hFFFF_FFFE);
+  apb_expect(LSU_ADDR_CONFIG, 32'h0);
+  apb_write(LSU_ADDR_CONFIG, 32'hFFFF_FFFF);
+  apb_expect(LSU_ADDR_CONFIG, 32'h1);
+  apb_write(LSU_ADDR_INVALIDATE, 32'h1);
+  apb_expect(LSU_ADDR_INVALIDATE, 32'h0);
+
+  // Counters stop while disabled and CLEAR reads 0
+  start_clean();
+  send_wait(make_req(0, LSU_LD_32, addr_line(700)));
+  apb_write(LSU_ADDR_COUNTER_CTRL, 32'h0);
+  apb_expect(LSU_ADDR_COUNTER_CTRL, 32'h0);
+  model.counters_enabled = 0;
+  send_wait(make_req(0, LSU_LD_32, addr_line(700)));
+  send_wait(make_req(0, LSU_LDS_32, addr_conflict(4)));
+  check_counters(0, 1, 0);
+  apb_write(LSU_ADDR_COUNTER_CTRL, 32'h1);
+  model.counters_enabled = 1;
+  apb_expect(LSU_ADDR_COUNTER_CTRL, 32'h1);
+  send_wait(make_req(0, LSU_LDS_32, addr_conflict(4)));
+  check_counters(0, 1, 0);
+  apb_write(LSU_ADDR_COUNTER_CTRL, 32'h3);
+  model.clear_counters();
+  apb_expect(LSU_ADDR_COUNTER_CTRL, 32'h1);
+  read_counter(LSU_ADDR_UOPS, value);
+  if (value != 0) fail("apb: UOPS not cleared");
+  final_checks();
+endtask
+
+// The issue stage's register conventions: a misaligned address and a
+// write with partial strobes are refused and have no effect
+task automatic test_apb_conventions();
+  logic [31:0] data;
+  apb_read(LSU_ADDR_CONFIG + 1, data, 1);
+  apb_write(LSU_ADDR_CONFIG + 2, 32'h0, 4'hF, 1);
+  apb_expect(LSU_ADDR_CONFIG, 32'h1);
+  apb_write(LSU_ADDR_CONFIG, 32'h0, 4'b1110, 1);
+  apb_expect(LSU_ADDR_CONFIG, 32'h1);
+  apb_write(LSU_ADDR_COUNTER_CTRL, 32'h0, 4'b0001, 1);
+  apb_expect(LSU_ADDR_COUNTER_CTRL, 32'h1);
+  apb_write(LSU_ADDR_CONFIG, 32'h0, 4'b0000, 1);
+  apb_expect(LSU_ADDR_CONFIG, 32'h1);
+  final_checks();
+endtask
+
+// Random mixes on fixed seeds: every opcode, faults, errors, backpressure,
+// and register writes in mid-traffic
+task automatic random_traffic(int count, bit with_resets);
+  int hot_lines = 6 * L1_WAYS;
+  int level = rng.range(0, 6);
+  bit done_sending = 0;
+  random_imm = rng.percent(50);
+  backpressure(level);
+  if (rng.percent(30)) result_ready_pct = rng.range(5, 40);
+  mem.lat_max = rng.range(1, 80);
+  for (int i = 0; i < 2; i++)
+    faults.read_error[line_of(line_addr(hot_line(rng.range(0, hot_lines-1))))] = 1'b1;
+  faults.write_error[line_of(line_addr(hot_line(rng.range(0, hot_lines-1))))] = 1'b1;
+  start_clean();
+  fork
+    begin
+      for (int i = 0; i < count; i++) begin
+        send(random_uop(hot_lines));
+        if (req_queue.size() > 20) wait (req_queue.size() < 10);
+        if (with_resets && rng.percent(1)) do_reset(rng.range(1, 5));
+      end
+      done_sending = 1;
+    end
+    begin
+      while (!done_sending) begin
+        wait_cycles(rng.range(50, 400));
+        case (rng.range(
+            0, 2
+        ))
+          0: invalidate_l1();
+          1: set_l1_enable(!l1_enable);
+          default: begin
+            set_l1_enable(1);
+            invalidate_l1();
+          end
+        endcase
+      end
+      set_l1_enable(1);
+    end
+  join
+  final_checks();
+endtask
+
+// Hot lines of the random mix: two sets, more lines than ways in each
+function automatic int hot_line(int k);
+  return 800 + k % 2 + (k / 2) * L1_SETS;
+endfunction
+
+function automatic req_item_t random_uop(int hot_lines);
+  int kind = rng.range(0, 99);
+  int w = rng.range(0, NUM_WARPS - 1);
+  logic [OPCODE_W-1:0] opcode;
+  lane_words_t a;
+  int bytes;
+  bit shared;
+  if (kind < 35) opcode = GLOBAL_LOADS[rng.range(0, 4)];
+  else if (kind < 55) opcode = GLOBAL_STORES[rng.range(0, 2)];
+  else if (kind < 62) opcode = BYPASS_LOADS[rng.range(0, 4)];
+  else if (kind < 80) opcode = SHARED_LOADS[rng.range(0, 4)];
+  else if (kind < 97) opcode = SHARED_STORES[rng.range(0, 2)];
+  else opcode = 8'(rng.range(0, 255));
+  shared = opcode[OP_SHARED_BIT];
+  bytes  = size_bytes(lsu_size_e'(opcode[1:0] == 2'd3 ? 2'd2 : opcode[1:0]));
+
+  // Address pattern
+  case (rng.range(
+      0, 4
+  ))
+    0: begin
+      int line = hot_line(rng.range(0, hot_lines - 1));
+      for (int l = 0; l < NUM_LANES; l++)
+      a[l] = line_addr(line) + word_t'((l * bytes) % LINE_BYTES);
+    end
+    1: begin
+      int stride = bytes << rng.range(0, 5);
+      int line = hot_line(rng.range(0, hot_lines - 1));
+      a = addr_stride(line_addr(line), stride);
+    end
+    2:
+    a = addr_same(
+        line_addr(
+            hot_line(rng.range(0, hot_lines - 1))
+        ) + word_t'(bytes * rng.range(
+            0, LINE_BYTES / bytes - 1))
+    );
+    default: begin
+      for (int l = 0; l < NUM_LANES; l++)
+      a[l] = line_addr(hot_line(rng.range(0, hot_lines - 1))) +
+          word_t'(bytes * rng.range(0, LINE_BYTES / bytes - 1));
+    end
+  endcase
+  if (shared) begin
+    int rows = rng.range(1, 3);
+    for (int l = 0; l < NUM_LANES; l++) begin
+      a[l] =
+          shared_addr(rng.percent(60) ? l : rng.range(0, SHARED_BANKS - 1), rng.range(0, rows - 1));
+      a[l] += word_t'(bytes * rng.range(0, WORD_BYTES / bytes - 1));
+      if (rng.percent(2)) a[l] = word_t'(SHARED_BYTES) + word_t'(4 * rng.range(0, 1000));
+    end
+  end
+  for (int l = 0; l < NUM_LANES; l++) if (rng.percent(2)) a[l] += word_t'(rng.range(1, 3));
+  return make_req(w, opcode, a, rng.percent(2) ? '0 : random_mask());
+endfunction
+
+// Rates, each against its target
+task automatic report_rate(string name, int got, int want, int cycles);
+  $display("PERF %s %0d in %0d cycles, target %0d", name, got, cycles, want);
+  if (got < want)
+    fail($sformatf("%s: %0d in %0d cycles, below the target of %0d", name, got, cycles, want));
+endtask
+
+function automatic int accepts_between(longint from, longint to);
+  int n = 0;
+  foreach (accept_log[i]) if (accept_log[i] >= from && accept_log[i] < to) n++;
+  return n;
+endfunction
+
+// A stream of micro-ops whose acceptance is counted over a window
+task automatic stream_rate(string name, int per_uop, int window, int warmup);
+  longint first;
+  int got;
+  while (accept_log.size() == 0) begin
+    @(negedge clk);
+    if (!req_offering && req_queue.size() == 0) begin
+      fail($sformatf("%s: nothing was accepted", name));
+      return;
+    end
+  end
+  first = accept_log[0];
+  wait_until_cycle(first + warmup + window + 2);
+  got = accepts_between(first + warmup, first + warmup + window);
+  report_rate(name, got, window / per_uop, window);
+  if (per_uop > 1 && got > window / per_uop + 1)
+    fail(
+        $sformatf(
+        "%s: %0d micro-ops in %0d cycles is faster than %0d cycles each", name, got, window, per_uop
+        ));
+endtask
+
+// Global 32-bit loads, one line each, all hits, over 20,000 cycles
+task automatic test_perf_global_hits();
+  int lines = L1_SETS;
+  int latency_max = 0;
+  start_clean();
+  for (int i = 0; i < lines; i++) send(make_req(i % NUM_WARPS, LSU_LD_32, addr_line(i)));
+  wait_idle();
+  accept_log.delete();
+  done_log.delete();
+  log_accepts = 1;
+  for (int i = 0; i < RATE_WINDOW + 100; i++)
+    send(make_req(i % NUM_WARPS, LSU_LD_32, addr_line(i % lines)));
+  stream_rate("global load hits", 1, RATE_WINDOW, 0);
+  log_accepts = 0;
+  wait_idle();
+  foreach (done_log[i])
+    if (done_log[i].valid_cycle - done_log[i].uop.accept_cycle > latency_max)
+      latency_max = int'(done_log[i].valid_cycle - done_log[i].uop.accept_cycle);
+  $display("PERF hit latency under the stream %0d cycles, target %0d", latency_max, HIT_LATENCY);
+  if (latency_max > HIT_LATENCY)
+    fail($sformatf("perf: a hit in the stream took %0d cycles", latency_max));
+  check_counters(RATE_WINDOW + 100, lines, 0);
+  final_checks();
+endtask
+
+// Shared loads and 32-bit shared stores without conflict
+task automatic test_perf_shared(bit stores);
+  start_clean();
+  for (int row = 0; row < 4; row++) send(make_req(0, LSU_STS_32, addr_conflict(1, row)));
+  wait_idle();
+  accept_log.delete();
+  log_accepts = 1;
+  for (int i = 0; i < RATE_WINDOW + 100; i++) begin
+    lane_words_t a;
+    for (int l = 0; l < NUM_LANES; l++) a[l] = shared_addr((l + i) % SHARED_BANKS, (i + l) % 4);
+    send(make_req(i % NUM_WARPS, stores ? LSU_STS_32 : LSU_LDS_32, a));
+  end
+  stream_rate(stores ? "shared stores" : "shared loads", 1, RATE_WINDOW, 0);
+  log_accepts = 0;
+  final_checks();
+endtask
+
+// n lines take n cycles, a k-way conflict k cycles
+task automatic test_perf_split(bit shared);
+  start_clean();
+  for (int n = 2; n <= NUM_LANES; n *= 2) begin
+    int window = 100 * n;
+    if (!shared) begin
+      for (int i = 0; i < n; i++) send(make_req(0, LSU_LD_32, addr_line(900 + i)));
+    end else send(make_req(0, LSU_STS_32, addr_conflict(n)));
+    wait_idle();
+    accept_log.delete();
+    log_accepts = 1;
+    for (int i = 0; i < window / n + 20; i++)
+    send(make_req(
+         i % NUM_WARPS,
+         shared ? LSU_LDS_32 : LSU_LD_32,
+         shared ? addr_conflict(
+             n
+         ) : addr_lines(
+             900, n)
+         ));
+    stream_rate($sformatf(shared ? "shared %0d-way conflict" : "global %0d lines", n), n, window,
+                4 * n);
+    log_accepts = 0;
+    wait_idle();
+  end
+  final_checks();
+endtask
+
+// Accept to result valid of single load hits
+task automatic test_perf_hit_latency();
+  int worst = 0;
+  start_clean();
+  send_wait(make_req(0, LSU_LD_32, addr_line(950)));
+  for (int i = 0; i < 20; i++) begin
+    lane_words_t a = addr_line(950);
+    logic [OPCODE_W-1:0] opcode = GLOBAL_LOADS[i%5];
+    int bytes = size_bytes(lsu_size_e'(opcode[1:0]));
+    done_t d;
+    int unsigned pc = next_pc;
+    if (i >= 10)
+      for (int l = 0; l < NUM_LANES; l++)
+      a[l] = line_addr(950) + word_t'(bytes * rng.range(0, LINE_BYTES / bytes - 1));
+    wait_cycles(rng.range(0, 5));
+    send_wait(make_req(i % NUM_WARPS, opcode, a, i % 4 == 3 ? random_mask() | 1 : '1));
+    d = find_done(pc);
+    if (d.valid_cycle - d.uop.accept_cycle > worst)
+      worst = int'(d.valid_cycle - d.uop.accept_cycle);
+  end
+  $display("PERF load hit latency %0d cycles, target at most %0d", worst, HIT_LATENCY);
+  if (worst > HIT_LATENCY) fail($sformatf("perf: a load hit took %0d cycles", worst));
+  check_counters(20, 1, 0);
+  final_checks();
+endtask
+
+// Every MSHR outstanding with the most targets each
+task automatic test_perf_misses_outstanding();
+  int reads;
+  start_clean();
+  if (NUM_LANES < NUM_MSHRS) begin
+    fail("perf misses: fewer lanes than MSHRs");
+    return;
+  end
+  reads = mem.reads;
+  mem.hold_reads = 1;
+  for (int i = 0; i < MSHR_TARGETS; i++) send(make_req(i, LSU_LD_32, addr_lines(960, NUM_MSHRS)));
+  wait_accepted(accepted + MSHR_TARGETS);
+  wait_reads(reads + NUM_MSHRS);
+  wait_cycles(100);
+  $display("PERF misses outstanding %0d lines, %0d micro-ops on each, target %0d and %0d",
+           mem.reads_out, MSHR_TARGETS, NUM_MSHRS, MSHR_TARGETS);
+  if (mem.reads_out != NUM_MSHRS || mem.reads != reads + NUM_MSHRS)
+    fail($sformatf(
+         "perf misses: %0d lines outstanding, %0d reads, target %0d",
+         mem.reads_out,
+         mem.reads - reads,
+         NUM_MSHRS
+         ));
+  mem.hold_reads = 0;
+  wait_idle();
+  if (mem.reads != reads + NUM_MSHRS) fail("perf misses: a merged line was read again");
+  check_counters(0, NUM_MSHRS, NUM_MSHRS * (MSHR_TARGETS - 1));
+  final_checks();
+endtask
+
+// One process per test keeps each simulator function small
+string test_names[] = '{
+    "ref_model_selftest",
+    "smoke",
+    "coalesced",
+    "strides",
+    "same_address",
+    "scatter",
+    "subword_sizes",
+    "store_byte_overlap",
+    "lane_faults",
+    "hit_under_miss",
+    "merge_limit",
+    "mshr_limit",
+    "eviction_order",
+    "store_fill_in_flight",
+    "load_after_store",
+    "bypass_load",
+    "invalidate_mid_traffic",
+    "l1_disable_mid_traffic",
+    "shared_conflicts",
+    "shared_subword_stores",
+    "review_fill_then_load",
+    "review_error_events",
+    "result_port_held",
+    "response_independence",
+    "mem_errors",
+    "reset_in_flight",
+    "apb_regs",
+    "apb_conventions",
+    "random",
+    "random_reset",
+    "perf_global_hits",
+    "perf_shared_loads",
+    "perf_shared_stores",
+    "perf_split_lines",
+    "perf_split_conflicts",
+    "perf_hit_latency",
+    "perf_misses_outstanding"
+};
+
+initial begin
+  wait (tests_started);
+  if (test_name == "ref_model_selftest") begin
+    test_ref_model_selftest();
+    end_test();
+  end
+end
+
+initial begin
+  wait (tests_started);
+  if (test_name == "smoke") begin
+    test_smoke();
+    end_test();
+  end
+end
+
+initial begin
+  wait (tests_started);
+  if (test_name == "coalesced") begin
+    test_coalesced();
+    end_test();
+  end
+end
+
+initial begin
+  wait (tests_started);
+  if (test_name == "strides") begin
+    test_strides();
+    end_test();
+  end
+end
+
+initial begin
+  wait (tests_started);
+  if (test_name == "same_address") begin
+    test_same_address();
+    end_test();
+  end
+end
+
+initial begin
+  wait (tests_started);
+  if (test_name == "scatter") begin
+    test_scatter();
+    end_test();
+  end
+end
+
+initial begin
+  wait (tests_started);
+  if (test_name == "subword_sizes") begin
+    test_subword();
+    end_test();
+  end
+end
+
+initial begin
+  wait (tests_started);
+  if (test_name == "store_byte_overlap") begin
+    test_store_overlap();
+    end_test();
+  end
+end
+
+initial begin
+  wait (tests_started);
+  if (test_name == "lane_faults") begin
+    test_lane_faults();
+    end_test();
+  end
+end
+
+initial begin
+  wait (tests_started);
+  if (test_name == "hit_under_miss") begin
+    test_hit_under_miss();
+    end_test();
+  end
+end
+
+initial begin
+  wait (tests_started);
+  if (test_name == "merge_limit") begin
+    test_merge_limit();
+    end_test();
+  end
+end
+
+initial begin
+  wait (tests_started);
+  if (test_name == "mshr_limit") begin
+    test_mshr_limit();
+    end_test();
+  end
+end
+
+initial begin
+  wait (tests_started);
+  if (test_name == "eviction_order") begin
+    test_eviction();
+    end_test();
+  end
+end
+
+initial begin
+  wait (tests_started);
+  if (test_name == "store_fill_in_flight") begin
+    test_store_fill_in_flight();
+    end_test();
+  end
+end
+
+initial begin
+  wait (tests_started);
+  if (test_name == "load_after_store") begin
+    test_load_after_store();
+    end_test();
+  end
+end
+
+initial begin
+  wait (tests_started);
+  if (test_name == "bypass_load") begin
+    test_bypass();
+    end_test();
+  end
+end
+
+initial begin
+  wait (tests_started);
+  if (test_name == "invalidate_mid_traffic") begin
+    test_invalidate();
+    end_test();
+  end
+end
+
+initial begin
+  wait (tests_started);
+  if (test_name == "l1_disable_mid_traffic") begin
+    test_l1_disable();
+    end_test();
+  end
+end
+
+initial begin
+  wait (tests_started);
+  if (test_name == "shared_conflicts") begin
+    test_shared_conflicts();
+    end_test();
+  end
+end
+
+initial begin
+  wait (tests_started);
+  if (test_name == "shared_subword_stores") begin
+    test_shared_subword_stores();
+    end_test();
+  end
+end
+
+initial begin
+  wait (tests_started);
+  if (test_name == "review_fill_then_load") begin
+    test_review_fill_then_load();
+    end_test();
+  end
+end
+
+initial begin
+  wait (tests_started);
+  if (test_name == "review_error_events") begin
+    test_review_error_events();
+    end_test();
+  end
+end
+
+initial begin
+  wait (tests_started);
+  if (test_name == "result_port_held") begin
+    test_result_port_held();
+    end_test();
+  end
+end
+
+initial begin
+  wait (tests_started);
+  if (test_name == "response_independence") begin
+    test_response_independence();
+    end_test();
+  end
+end
+
+initial begin
+  wait (tests_started);
+  if (test_name == "mem_errors") begin
+    test_mem_errors();
+    end_test();
+  end
+end
+
+initial begin
+  wait (tests_started);
+  if (test_name == "reset_in_flight") begin
+    test_reset_in_flight();
+    end_test();
+  end
+end
+
+initial begin
+  wait (tests_started);
+  if (test_name == "apb_regs") begin
+    test_apb_regs();
+    end_test();
+  end
+end
+
+initial begin
+  wait (tests_started);
+  if (test_name == "apb_conventions") begin
+    test_apb_conventions();
+    end_test();
+  end
+end
+
+initial begin
+  wait (tests_started);
+  if (test_name == "random") begin
+    random_traffic(3000, 0);
+    end_test();
+  end
+end
+
+initial begin
+  wait (tests_started);
+  if (test_name == "random_reset") begin
+    random_traffic(3000, 1);
+    end_test();
+  end
+end
+
+initial begin
+  wait (tests_started);
+  if (test_name == "perf_global_hits") begin
+    test_perf_global_hits();
+    end_test();
+  end
+end
+
+initial begin
+  wait (tests_started);
+  if (test_name == "perf_shared_loads") begin
+    test_perf_shared(0);
+    end_test();
+  end
+end
+
+initial begin
+  wait (tests_started);
+  if (test_name == "perf_shared_stores") begin
+    test_perf_shared(1);
+    end_test();
+  end
+end
+
+initial begin
+  wait (tests_started);
+  if (test_name == "perf_split_lines") begin
+    test_perf_split(0);
+    end_test();
+  end
+end
+
+initial begin
+  wait (tests_started);
+  if (test_name == "perf_split_conflicts") begin
+    test_perf_split(1);
+    end_test();
+  end
+end
+
+initial begin
+  wait (tests_started);
+  if (test_name == "perf_hit_latency") begin
+    test_perf_hit_latency();
+    end_test();
+  end
+end
+
+initial begin
+  wait (tests_started);
+  if (test_name == "perf_misses_outstanding") begin
+    test_perf_misses_outstanding();
+    end_test();
+  end
+end

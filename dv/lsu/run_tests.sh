@@ -1,0 +1,150 @@
+#!/usr/bin/env bash
+# Builds and runs the load-store unit's standalone tests
+set -u
+
+cd "$(dirname "$0")/../.."
+out=${BUILD_DIR:-build/test}/lsu
+jobs=${JOBS:-$(nproc)}
+timeout_s=${TEST_TIMEOUT:-1200}
+stub=${LSU_STUB:-0}
+: "${VERILATOR_BUILD:?set by make test}" "${VERILATOR_RUN:?set by make test}" "${SIM_TEST:?set by make test}"
+
+known_file=dv/tests/known_issues.txt
+tests_file=dv/lsu/tests.txt
+rtl_list=rtl/cws_lsu.f
+tb_list=dv/lsu/files.f
+defines=
+# The stand-in builds the testbench before the unit exists. It answers
+# nothing, so only the model's own test can pass against it.
+if [[ $stub == 1 ]]; then
+  rtl_list=dv/lsu/stub.f
+  defines=+define+CWS_LSU_TB_STUB
+fi
+
+rm -rf "$out"
+mkdir -p "$out/logs" "$out/data" "$out/results"
+
+errors=()
+error() {
+  echo "ERROR: $*"
+  errors+=("$*")
+}
+
+fill() {
+  local text=$1
+  text=${text//\{files\}/$2}
+  text=${text//\{top\}/$3}
+  echo "${text//\{seed\}/$4}"
+}
+
+# Known issues of this list are named lsu/NAME
+declare -A known
+if [[ -f $known_file ]]; then
+  while read -r name reason; do
+    [[ $name == lsu/* ]] || continue
+    known[${name#lsu/}]=${reason:-no reason given}
+  done <"$known_file"
+fi
+
+tests=()
+for list in "$rtl_list" "$tb_list" "$tests_file"; do
+  [[ -f $list ]] || error "$list is missing"
+done
+if [[ -f $tests_file ]]; then
+  while read -r name seed extra; do
+    [[ -z ${name:-} || $name == \#* ]] && continue
+    if [[ ! $seed =~ ^[0-9]+$ || -n ${extra:-} ]]; then
+      error "$tests_file: line '$name $seed $extra' is not 'NAME SEED'"
+      continue
+    fi
+    tests+=("$name $seed")
+  done <"$tests_file"
+fi
+((${#tests[@]})) || error "$tests_file lists no test"
+[[ $stub == 1 ]] && tests=("ref_model_selftest 1")
+
+top_list=$out/top.f
+printf -- '-f %s\n' "$rtl_list" "$tb_list" >"$top_list"
+jobs_file=$out/jobs.txt
+: >"$jobs_file"
+runs=()
+
+if ((${#errors[@]} == 0)); then
+  echo "build tb_lsu"
+  if $VERILATOR_BUILD -f "$top_list" $defines --top-module tb_lsu --Mdir "$out/tb_lsu" \
+    -o tb_lsu >"$out/tb_lsu.build.log" 2>&1; then
+    for test in "${tests[@]}"; do
+      read -r name seed <<<"$test"
+      label=$name-$seed
+      runs+=("$name|$name seed $seed|$out/logs/$label|$out/tb_lsu/tb_lsu $(fill "$VERILATOR_RUN" "" "" "$seed") +verilator+coverage+file+$out/data/$label.dat +test=$name +seed=$seed")
+      echo "$label $seed $out/tb_lsu/tb_lsu +test=$name +seed=$seed" >>"$jobs_file"
+    done
+  else
+    error "tb_lsu does not build, so ${#tests[@]} tests did not run, see $out/tb_lsu.build.log"
+  fi
+  # The first test again under the simulator
+  read -r name seed <<<"${tests[0]}"
+  runs+=("$name|$name seed $seed (simulator)|$out/logs/$name-simulator|$(fill "$SIM_TEST" "$top_list" tb_lsu "$seed") $defines +test=$name +seed=$seed")
+fi
+
+run_one() {
+  local index=$1 name=$2 label=$3 stem=$4 command=$5
+  local log=$stem.log verdict status
+  echo "$command" >"$log"
+  timeout "$timeout_s" $command >>"$log" 2>&1
+  status=$?
+  echo "$status" >"$stem.status"
+  case $status in
+    0) verdict=PASS ;;
+    124) verdict="timeout after ${timeout_s}s" ;;
+    *) verdict="exit $status" ;;
+  esac
+  if [[ $verdict == PASS ]] && ! grep -q "^PASS: $name\$" "$log"; then
+    verdict="no PASS line in the log"
+  fi
+  if [[ $verdict == PASS ]] && grep -qE '(^|] )%(Error|Fatal)' "$log"; then
+    verdict="error message in the log"
+  fi
+  echo "$name|$label|$verdict|$log" >"$out/results/$index"
+}
+
+echo "run ${#runs[@]} tests, $jobs at a time"
+index=0
+for run in "${runs[@]}"; do
+  IFS='|' read -r name label stem command <<<"$run"
+  while (($(jobs -rp | wc -l) >= jobs)); do
+    wait -n
+  done
+  index=$((index + 1))
+  run_one "$(printf %04d $index)" "$name" "$label" "$stem" "$command" &
+done
+wait
+
+passed=0
+failed=0
+known_failed=0
+for result in "$out"/results/*; do
+  [[ -f $result ]] || continue
+  IFS='|' read -r name label verdict log <"$result"
+  grep -h '^PERF ' "$log" | sed 's/^/      /'
+  if [[ $verdict == PASS ]]; then
+    passed=$((passed + 1))
+    echo "PASS  $label"
+    [[ -n ${known[$name]:-} ]] && echo "      lsu/$name passes and can leave $known_file"
+  elif [[ -n ${known[$name]:-} ]]; then
+    known_failed=$((known_failed + 1))
+    echo "KNOWN $label: $verdict, known issue: ${known[$name]}"
+  else
+    failed=$((failed + 1))
+    echo "FAIL  $label: $verdict, see $log"
+  fi
+done
+
+((passed + failed + known_failed)) || error "no test ran"
+[[ $stub == 1 ]] && error "built against the stand-in, not the unit"
+for message in "${errors[@]}"; do
+  echo "ERROR: $message"
+done
+((known_failed)) && echo "$known_failed known issues failed"
+echo "load-store unit: $passed passed, $failed failed"
+((failed == 0 && ${#errors[@]} == 0))
