@@ -64,11 +64,14 @@ package cws_lsu_ref_model_pkg;
     word_t    addr;
   } err_rec_t;
 
-  // One line write that a store must send, with the byte values it carries
+  // One line write that a store must send, with the byte values it carries,
+  // and its place in the request order: the micro-op and its line access
   typedef struct {
-    line_t      line;
-    line_mask_t byte_en;
-    line_data_t data;
+    line_t       line;
+    line_mask_t  byte_en;
+    line_data_t  data;
+    int unsigned seq;
+    int          index;
   } line_write_t;
 
   // One byte that a store in flight changes, for the reset check
@@ -217,26 +220,26 @@ package cws_lsu_ref_model_pkg;
       u.access = u.disp.mask & ~u.faulted;
     endfunction
 
-    // First error of a lane fault: the lowest faulted lane. A lane that is
-    // both misaligned and out of range may report either cause.
+    // Record of a lane fault: the lowest faulted lane, with the cause of
+    // highest priority (unknown opcode, then range, then alignment). An
+    // unknown opcode with an empty mask records lane 0.
     function void lane_fault_record(cws_lsu_ref_uop u);
       err_rec_t r;
+      if (!u.op.valid && u.disp.mask == '0) begin
+        r.cause = LSU_ERR_OPCODE;
+        r.lane  = 0;
+        r.addr  = u.addr[0];
+        u.first.push_back(r);
+        return;
+      end
       for (int l = 0; l < NUM_LANES; l++) begin
         if (!u.faulted[l]) continue;
         r.lane = l;
         r.addr = u.addr[l];
-        if (!u.op.valid) begin
-          r.cause = LSU_ERR_OPCODE;
-          u.first.push_back(r);
-        end
-        if (u.misaligned[l]) begin
-          r.cause = LSU_ERR_MISALIGNED;
-          u.first.push_back(r);
-        end
-        if (u.out_of_range[l]) begin
-          r.cause = LSU_ERR_RANGE;
-          u.first.push_back(r);
-        end
+        if (!u.op.valid) r.cause = LSU_ERR_OPCODE;
+        else if (u.out_of_range[l]) r.cause = LSU_ERR_RANGE;
+        else r.cause = LSU_ERR_MISALIGNED;
+        u.first.push_back(r);
         return;
       end
     endfunction
@@ -245,6 +248,7 @@ package cws_lsu_ref_model_pkg;
     function void global_access(cws_lsu_ref_uop u, bit have_fault);
       lanes_t left = u.access;
       int bytes = size_bytes(u.op.size);
+      bit write_failed = 1'b0;
       err_rec_t r;
       while (left != '0) begin
         int first_lane = 0;
@@ -277,6 +281,8 @@ package cws_lsu_ref_model_pkg;
           w.line = line;
           w.byte_en = '0;
           w.data = '0;
+          w.seq = u.seq;
+          w.index = u.lines.size() - 1;
           // A higher lane writes over a lower one on the same byte
           for (int l = 0; l < NUM_LANES; l++) begin
             if (!on_line[l]) continue;
@@ -304,17 +310,26 @@ package cws_lsu_ref_model_pkg;
           end
         end
 
-        // A memory error is the first error only without a lane fault
-        if ((read_fail || write_fail) && !have_fault) begin
-          r.cause = read_fail ? LSU_ERR_MEM_READ : LSU_ERR_MEM_WRITE;
+        // A failed read is the first error only without a lane fault, and
+        // which failed line comes first depends on the answer order
+        if (read_fail && !have_fault) begin
+          r.cause = LSU_ERR_MEM_READ;
+          r.lane  = first_lane;
           r.addr  = word_t'(line) << LINE_OFFSET_W;
-          for (int l = 0; l < NUM_LANES; l++) begin
-            if (on_line[l]) begin
-              r.lane = l;
-              u.first.push_back(r);
-            end
-          end
+          u.first.push_back(r);
         end
+        write_failed |= write_fail;
+      end
+
+      // A failed write does not say which line failed, so the record names
+      // the micro-op's first line write
+      if (write_failed && !have_fault) begin
+        int lane = 0;
+        while (!u.access[lane]) lane++;
+        r.cause = LSU_ERR_MEM_WRITE;
+        r.lane  = lane;
+        r.addr  = word_t'(u.lines[0]) << LINE_OFFSET_W;
+        u.first.push_back(r);
       end
     endfunction
 
@@ -360,7 +375,7 @@ package cws_lsu_ref_model_pkg;
       u.error_lanes = '0;
       u.shared_degree = 0;
       check_lanes(u);
-      have_fault = u.faulted != '0;
+      have_fault = u.faulted != '0 || !u.op.valid;
       if (have_fault) lane_fault_record(u);
 
       if (u.op.valid && u.op.shared) shared_access(u);

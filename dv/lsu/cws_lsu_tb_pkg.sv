@@ -79,7 +79,8 @@ package cws_lsu_tb_pkg;
     bit                presenting;
     pending_resp_t     present;
     bit                read_busy[int];
-    bit                write_busy[int];
+    int                write_count[int];
+    int unsigned       write_owner[int];
     int                reads;
     int                writes;
     int                reads_out;
@@ -89,6 +90,7 @@ package cws_lsu_tb_pkg;
     int                write_errors;
     longint            last_resp_cycle;
     line_t             read_log         [     $];
+    longint            write_log        [     $];
 
     // Drive values of the next cycle
     bit                drive_req_ready;
@@ -116,7 +118,8 @@ package cws_lsu_tb_pkg;
       pending.delete();
       presenting = 0;
       read_busy.delete();
-      write_busy.delete();
+      write_count.delete();
+      write_owner.delete();
       reads_out = 0;
       drive_req_ready = 0;
       drive_resp_valid = 0;
@@ -150,8 +153,9 @@ package cws_lsu_tb_pkg;
       mem[addr>>2] = value;
     endfunction
 
-    // A request taken at the clock edge
-    function void take(longint cycle, mem_req_t req);
+    // A request taken at the clock edge. owner is the sequence number of
+    // the store micro-op that a write belongs to.
+    function void take(longint cycle, mem_req_t req, int unsigned owner);
       pending_resp_t p;
       int id = int'(req.id);
       word_t base = word_t'(req.line) << LINE_OFFSET_W;
@@ -163,12 +167,17 @@ package cws_lsu_tb_pkg;
       if (req.write) begin
         writes++;
         if (id >= PMT_ENTRIES) errors.push_back($sformatf("memory: write id %0d out of range", id));
-        if (write_busy.exists(id))
-          errors.push_back($sformatf("memory: write id %0d reused before its answer", id));
+        // Writes of one micro-op share its id, and another micro-op takes
+        // the id only once every acknowledge of the first has been taken
+        if (write_count.exists(id) && write_owner[id] != owner)
+          errors.push_back(
+              $sformatf("memory: write id %0d taken by a second store with acknowledges owed", id));
         if (req.byte_en == '0)
           errors.push_back($sformatf("memory: write to line %0h enables no byte", req.line));
-        write_busy[id] = 1;
-        p.resp.error   = faults.write_error.exists(p.line);
+        write_log.push_back(cycle);
+        write_count[id] = write_count.exists(id) ? write_count[id] + 1 : 1;
+        write_owner[id] = owner;
+        p.resp.error = faults.write_error.exists(p.line);
         if (p.resp.error) write_errors++;
         else
           for (int b = 0; b < LINE_BYTES; b++)
@@ -194,8 +203,10 @@ package cws_lsu_tb_pkg;
     // The response on the port was taken at the clock edge
     function void resp_taken(longint cycle);
       int id = int'(present.resp.id);
-      if (present.resp.write) write_busy.delete(id);
-      else begin
+      if (present.resp.write) begin
+        write_count[id]--;
+        if (write_count[id] == 0) write_count.delete(id);
+      end else begin
         read_busy.delete(id);
         reads_out--;
       end

@@ -1,4 +1,4 @@
-// Testbench stand-in for the load-store unit: it takes nothing and answers
+// Testbench stand-in for the load-store unit: it drops what it takes and answers
 // nothing, so the testbench builds and its checks run before the unit exists.
 // It is never shipped and is no model of the unit.
 
@@ -38,7 +38,7 @@ module cws_lsu_tb_stub
     output logic                        o_pslverr
 );
 
-  assign o_req_ready = 1'b0;
+  assign o_req_ready = i_rst_n;
   assign o_result_valid = 1'b0;
   assign o_result = '0;
   assign o_result_data = '0;

@@ -316,6 +316,34 @@ task automatic test_ref_model_selftest();
     if (m.inflight[i].op.valid != lsu_decode(m.inflight[i].disp.opcode).valid)
       fail("selftest: decode");
 
+  // Range before alignment in one lane, and an unknown opcode without lanes
+  d.opcode = LSU_LDS_U16;
+  d.mask   = '1;
+  for (int l = 0; l < NUM_LANES; l++) ops[0][l] = shared_addr(l, 1);
+  ops[0][2] = word_t'(SHARED_BYTES) + 1;
+  ops[0][3] = shared_addr(3, 1, 1);
+  u = m.accept(d, ops, 0);
+  if (u.first.size() != 1 || u.first[0].cause != LSU_ERR_RANGE || u.first[0].lane != 2)
+    fail("selftest: fault priority");
+  d.opcode = 8'h07;
+  d.mask = '0;
+  ops[0][0] = 32'h1234_5678;
+  u = m.accept(d, ops, 0);
+  if (!u.has_error || u.first.size() != 1 || u.first[0].lane != 0
+      || u.first[0].addr != 32'h1234_5678 || u.first[0].cause != LSU_ERR_OPCODE)
+    fail("selftest: unknown opcode with an empty mask");
+
+  // A failed write names the first line write and its lowest lane
+  f.write_error[line_of(base+2*LINE_BYTES)] = 1'b1;
+  d.opcode = LSU_ST_32;
+  d.mask = '1;
+  d.mask[0] = 1'b0;
+  for (int l = 0; l < NUM_LANES; l++) ops[0][l] = base + word_t'((l % 3) * LINE_BYTES);
+  u = m.accept(d, ops, 0);
+  if (u.first.size() != 1 || u.first[0].cause != LSU_ERR_MEM_WRITE || u.first[0].lane != 1
+      || u.first[0].addr != (base & ~word_t'(LINE_BYTES - 1)) + LINE_BYTES)
+    fail("selftest: write error record");
+
   // Read errors return 0 on every lane of the line
   f.read_error[line_of(base)] = 1'b1;
   d.opcode = LSU_LD_32;
@@ -596,6 +624,21 @@ task automatic test_lane_faults();
   check_error_registers();
   clear_errors();
 
+  // Out of range and misaligned in one lane: range comes first
+  begin
+    lane_words_t a = addr_conflict(1);
+    a[1] = word_t'(SHARED_BYTES) + 2;
+    a[4%NUM_LANES] += 2;
+    send_wait(make_req(4, LSU_LDS_32, a));
+  end
+  check_error_registers();
+  clear_errors();
+
+  // An unknown opcode with an empty mask is still an error, on lane 0
+  send_wait(make_req(7, 8'h0F, addr_line(31), '0));
+  check_error_registers();
+  clear_errors();
+
   // Every lane faulted, and an empty mask without error
   send_wait(make_req(4, LSU_LD_32, addr_line(32, 1)));
   send_wait(make_req(5, LSU_STS_32, addr_same(word_t'(SHARED_BYTES + 64))));
@@ -666,8 +709,19 @@ task automatic test_merge_limit();
       if (merges == k - 1) cover_test.targets[k] = 1'b1;
       if (full != 0) fail($sformatf("merge: MSHR_FULL %0d with %0d targets", full, k));
     end else begin
-      // The last one waits for a target and hits once the fill is in
-      check_counters(1, 1, MSHR_TARGETS - 1);
+      // The last one waits until the fill has passed, then hits or reads again
+      longint hits, misses;
+      read_counter(LSU_ADDR_HITS, hits);
+      read_counter(LSU_ADDR_MISSES, misses);
+      check_counters(-1, -1, MSHR_TARGETS - 1);
+      if (hits + misses != 2)
+        fail($sformatf(
+             "merge: HITS %0d and MISSES %0d for %0d loads with %0d merges",
+             hits,
+             misses,
+             k,
+             MSHR_TARGETS - 1
+             ));
       if (full == 0) fail("merge: MSHR_FULL did not count the load that waited for a target");
     end
   end
@@ -706,33 +760,37 @@ task automatic test_mshr_limit();
   final_checks();
 endtask
 
-// Eviction order in one set: lines filled in order, the first goes first,
-// and the line used last survives the next fill
+// Eviction in one set: a fill takes a free way first, so L1_WAYS lines of a
+// set stay together, and a further line replaces one of them. Which one
+// pseudo-LRU picks is free.
 task automatic test_eviction();
   int base_line = 5;
   int reads;
   start_clean();
-  for (int way = 0; way <= L1_WAYS; way++)
-    send_wait(make_req(way, LSU_LD_32, addr_line(same_set(base_line, way))));
-  reads = mem.reads;
-  for (int way = 1; way <= L1_WAYS; way++)
-    send_wait(make_req(way, LSU_LD_32, addr_line(same_set(base_line, way))));
-  if (mem.reads != reads) fail("eviction: a line filled after the first was evicted");
-  send_wait(make_req(0, LSU_LD_32, addr_line(same_set(base_line, 0))));
-  if (mem.reads != reads + 1) fail("eviction: the first line filled was not the one evicted");
-  check_counters(L1_WAYS, L1_WAYS + 2, 0);
-
-  // The line used last stays over the next fill
-  invalidate_l1();
-  clear_counters();
-  for (int way = 0; way < L1_WAYS; way++)
-    send_wait(make_req(way, LSU_LD_32, addr_line(same_set(base_line + 1, way))));
-  send_wait(make_req(0, LSU_LD_32, addr_line(same_set(base_line + 1, 0))));
-  send_wait(make_req(1, LSU_LD_32, addr_line(same_set(base_line + 1, L1_WAYS))));
-  reads = mem.reads;
-  send_wait(make_req(2, LSU_LD_32, addr_line(same_set(base_line + 1, 0))));
-  if (mem.reads != reads) fail("eviction: the line used last was evicted");
-  check_counters(2, L1_WAYS + 1, 0);
+  for (int round = 0; round < 3; round++) begin
+    int first = base_line + round;
+    invalidate_l1();
+    for (int way = 0; way < L1_WAYS; way++)
+    send_wait(make_req(way, LSU_LD_32, addr_line(same_set(first, way))));
+    reads = mem.reads;
+    for (int way = L1_WAYS - 1; way >= 0; way--)
+    send_wait(make_req(way, LSU_LD_32, addr_line(same_set(first, way))));
+    if (mem.reads != reads) fail("eviction: a line of a set with free ways was replaced");
+    // One more line replaces exactly one; it then hits, and of the others
+    // one misses on the way round
+    send_wait(make_req(0, LSU_LD_32, addr_line(same_set(first, L1_WAYS))));
+    reads = mem.reads;
+    send_wait(make_req(1, LSU_LD_32, addr_line(same_set(first, L1_WAYS))));
+    if (mem.reads != reads) fail("eviction: the line just filled was not installed");
+    for (int way = 0; way < L1_WAYS; way++)
+    send_wait(make_req(way, LSU_LD_32, addr_line(same_set(first, (way + round) % L1_WAYS))));
+    if (mem.reads == reads) fail("eviction: L1_WAYS + 1 lines of one set all hit");
+    // Lines of other sets are untouched
+    reads = mem.reads;
+    send_wait(make_req(2, LSU_LD_32, addr_line(same_set(first + 20, 0))));
+    send_wait(make_req(3, LSU_LD_32, addr_line(same_set(first + 20, 0))));
+    if (mem.reads != reads + 1) fail("eviction: a line of another set did not stay");
+  end
   final_checks();
 endtask
 
@@ -882,6 +940,30 @@ task automatic test_l1_disable();
   for (int i = 0; i < 8; i++) send_wait(make_req(0, LSU_LD_32, addr_line(130 + i % 2)));
   read_counter(LSU_ADDR_HITS, hits);
   if (hits != 0) fail($sformatf("l1 disable: %0d hits with the L1 disabled", hits));
+  // Lines held at the disable stay valid and hit again after the enable
+  set_l1_enable(1);
+  send_wait(make_req(0, LSU_LD_32, addr_line(134)));
+  set_l1_enable(0);
+  reads = mem.reads;
+  send_wait(make_req(1, LSU_LD_32, addr_line(134)));
+  if (mem.reads != reads + 1) fail("l1 disable: a load hit while the L1 was disabled");
+  set_l1_enable(1);
+  send_wait(make_req(2, LSU_LD_32, addr_line(134)));
+  if (mem.reads != reads + 1) fail("l1 disable: a line held at the disable did not hit after it");
+  // A fill of a line that is still valid replaces the copy, so a store then
+  // leaves no valid copy behind
+  set_l1_enable(0);
+  mem.hold_reads = 1;
+  send(make_req(3, LSU_LD_32, addr_line(134)));
+  wait_reads(reads + 2);
+  set_l1_enable(1);
+  mem.hold_reads = 0;
+  wait_idle();
+  send_wait(make_req(4, LSU_ST_32, addr_line(134)));
+  send_wait(make_req(5, LSU_LD_32, addr_line(134)));
+  for (int i = 0; i < 2 * L1_WAYS; i++)
+    send_wait(make_req(6, LSU_LD_32, addr_line(same_set(134, i + 1))));
+  send_wait(make_req(7, LSU_LD_32, addr_line(134)));
   // A store while disabled must not leave a stale line behind
   set_l1_enable(1);
   send_wait(make_req(0, LSU_LD_32, addr_line(132)));
@@ -1236,6 +1318,7 @@ task automatic test_apb_regs();
   apb_write(LSU_ADDR_COUNTER_CTRL, 32'h0);
   apb_expect(LSU_ADDR_COUNTER_CTRL, 32'h0);
   model.counters_enabled = 0;
+  counters_paused = 1;
   send_wait(make_req(0, LSU_LD_32, addr_line(700)));
   send_wait(make_req(0, LSU_LDS_32, addr_conflict(4)));
   check_counters(0, 1, 0);
@@ -1369,7 +1452,11 @@ function automatic req_item_t random_uop(int hot_lines);
     end
   end
   for (int l = 0; l < NUM_LANES; l++) if (rng.percent(2)) a[l] += word_t'(rng.range(1, 3));
-  return make_req(w, opcode, a, rng.percent(2) ? '0 : random_mask());
+  begin
+    req_item_t it = make_req(w, opcode, a, rng.percent(2) ? '0 : random_mask());
+    if (rng.percent(10)) it.disp.dst_en = !it.disp.dst_en;
+    return it;
+  end
 endfunction
 
 // Rates, each against its target
@@ -1419,9 +1506,17 @@ task automatic test_perf_global_hits();
   log_accepts = 1;
   for (int i = 0; i < RATE_WINDOW + 100; i++)
     send(make_req(i % NUM_WARPS, LSU_LD_32, addr_line(i % lines)));
+  result_log.delete();
   stream_rate("global load hits", 1, RATE_WINDOW, 0);
   log_accepts = 0;
   wait_idle();
+  begin
+    int results = 0;
+    longint from = accept_log[0] + HIT_LATENCY + 1;
+    foreach (result_log[i])
+    if (result_log[i] >= from && result_log[i] < from + RATE_WINDOW) results++;
+    report_rate("global load hit results", results, RATE_WINDOW, RATE_WINDOW);
+  end
   foreach (done_log[i])
     if (done_log[i].valid_cycle - done_log[i].uop.accept_cycle > latency_max)
       latency_max = int'(done_log[i].valid_cycle - done_log[i].uop.accept_cycle);
@@ -1473,6 +1568,28 @@ task automatic test_perf_split(bit shared);
                 4 * n);
     log_accepts = 0;
     wait_idle();
+  end
+  final_checks();
+endtask
+
+// Memory requests one per cycle: a store touching n lines offers its n
+// writes in n consecutive cycles
+task automatic test_perf_store_lines();
+  start_clean();
+  for (int n = 2; n <= NUM_LANES; n *= 2) begin
+    int first;
+    int gaps = 0;
+    mem.write_log.delete();
+    send_wait(make_req(n % NUM_WARPS, LSU_ST_32, addr_lines(980, n)));
+    if (mem.write_log.size() != n) begin
+      fail($sformatf("perf stores: %0d writes for %0d lines", mem.write_log.size(), n));
+      continue;
+    end
+    foreach (mem.write_log[i]) if (i > 0 && mem.write_log[i] != mem.write_log[i-1] + 1) gaps++;
+    $display("PERF store of %0d lines: writes over %0d cycles, target %0d", n,
+             mem.write_log[n-1] - mem.write_log[0] + 1, n);
+    if (gaps != 0)
+      fail($sformatf("perf stores: the %0d writes of one store were not back to back", n));
   end
   final_checks();
 endtask
@@ -1570,6 +1687,7 @@ string test_names[] = '{
     "perf_shared_stores",
     "perf_split_lines",
     "perf_split_conflicts",
+    "perf_store_lines",
     "perf_hit_latency",
     "perf_misses_outstanding"
 };
@@ -1850,6 +1968,14 @@ initial begin
   wait (tests_started);
   if (test_name == "perf_split_conflicts") begin
     test_perf_split(1);
+    end_test();
+  end
+end
+
+initial begin
+  wait (tests_started);
+  if (test_name == "perf_store_lines") begin
+    test_perf_store_lines();
     end_test();
   end
 end

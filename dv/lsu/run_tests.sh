@@ -10,7 +10,6 @@ stub=${LSU_STUB:-0}
 : "${VERILATOR_BUILD:?set by make test}" "${VERILATOR_RUN:?set by make test}" "${SIM_TEST:?set by make test}"
 
 known_file=dv/tests/known_issues.txt
-tests_file=dv/lsu/tests.txt
 rtl_list=rtl/cws_lsu.f
 tb_list=dv/lsu/files.f
 defines=
@@ -22,7 +21,7 @@ if [[ $stub == 1 ]]; then
 fi
 
 rm -rf "$out"
-mkdir -p "$out/logs" "$out/data" "$out/results"
+mkdir -p "$out/results"
 
 errors=()
 error() {
@@ -46,46 +45,64 @@ if [[ -f $known_file ]]; then
   done <"$known_file"
 fi
 
-tests=()
-for list in "$rtl_list" "$tb_list" "$tests_file"; do
+# Builds: name, test list, defines. The proof size shrinks every table, so
+# full tables, replacements and stalls come often.
+builds=(
+  "full dv/lsu/tests.txt"
+  "proof dv/lsu/tests_proof.txt +define+CWS_SIZE_PROOF"
+)
+[[ $stub == 1 ]] && builds=("full dv/lsu/tests.txt")
+
+for list in "$rtl_list" "$tb_list"; do
   [[ -f $list ]] || error "$list is missing"
 done
-if [[ -f $tests_file ]]; then
-  while read -r name seed extra; do
-    [[ -z ${name:-} || $name == \#* ]] && continue
-    if [[ ! $seed =~ ^[0-9]+$ || -n ${extra:-} ]]; then
-      error "$tests_file: line '$name $seed $extra' is not 'NAME SEED'"
-      continue
-    fi
-    tests+=("$name $seed")
-  done <"$tests_file"
-fi
-((${#tests[@]})) || error "$tests_file lists no test"
-[[ $stub == 1 ]] && tests=("ref_model_selftest 1")
-
 top_list=$out/top.f
 printf -- '-f %s\n' "$rtl_list" "$tb_list" >"$top_list"
-jobs_file=$out/jobs.txt
-: >"$jobs_file"
 runs=()
 
-if ((${#errors[@]} == 0)); then
-  echo "build tb_lsu"
-  if $VERILATOR_BUILD -f "$top_list" $defines --top-module tb_lsu --Mdir "$out/tb_lsu" \
-    -o tb_lsu >"$out/tb_lsu.build.log" 2>&1; then
+for build_line in "${builds[@]}"; do
+  read -r build tests_file build_defines <<<"$build_line"
+  build_defines="$defines ${build_defines:-}"
+  dir=$out/$build
+  mkdir -p "$dir/logs" "$dir/data"
+  jobs_file=$dir/jobs.txt
+  : >"$jobs_file"
+  tests=()
+  if [[ -f $tests_file ]]; then
+    while read -r name seed extra; do
+      [[ -z ${name:-} || $name == \#* ]] && continue
+      if [[ ! $seed =~ ^[0-9]+$ || -n ${extra:-} ]]; then
+        error "$tests_file: line '$name $seed $extra' is not 'NAME SEED'"
+        continue
+      fi
+      tests+=("$name $seed")
+    done <"$tests_file"
+  else
+    error "$tests_file is missing"
+  fi
+  [[ $stub == 1 ]] && tests=("ref_model_selftest 1")
+  if ((${#tests[@]} == 0)); then
+    error "$tests_file lists no test"
+    continue
+  fi
+  [[ -f $rtl_list && -f $tb_list ]] || continue
+
+  echo "build tb_lsu, $build size"
+  if $VERILATOR_BUILD -f "$top_list" $build_defines --top-module tb_lsu --Mdir "$dir/tb_lsu" \
+    -o tb_lsu >"$dir/tb_lsu.build.log" 2>&1; then
     for test in "${tests[@]}"; do
       read -r name seed <<<"$test"
       label=$name-$seed
-      runs+=("$name|$name seed $seed|$out/logs/$label|$out/tb_lsu/tb_lsu $(fill "$VERILATOR_RUN" "" "" "$seed") +verilator+coverage+file+$out/data/$label.dat +test=$name +seed=$seed")
-      echo "$label $seed $out/tb_lsu/tb_lsu +test=$name +seed=$seed" >>"$jobs_file"
+      runs+=("$name|$name seed $seed, $build size|$dir/logs/$label|$dir/tb_lsu/tb_lsu $(fill "$VERILATOR_RUN" "" "" "$seed") +verilator+coverage+file+$dir/data/$label.dat +test=$name +seed=$seed")
+      echo "$label $seed $dir/tb_lsu/tb_lsu +test=$name +seed=$seed" >>"$jobs_file"
     done
   else
-    error "tb_lsu does not build, so ${#tests[@]} tests did not run, see $out/tb_lsu.build.log"
+    error "tb_lsu at the $build size does not build, so ${#tests[@]} tests did not run, see $dir/tb_lsu.build.log"
   fi
   # The first test again under the simulator
   read -r name seed <<<"${tests[0]}"
-  runs+=("$name|$name seed $seed (simulator)|$out/logs/$name-simulator|$(fill "$SIM_TEST" "$top_list" tb_lsu "$seed") $defines +test=$name +seed=$seed")
-fi
+  runs+=("$name|$name seed $seed, $build size (simulator)|$dir/logs/$name-simulator|$(fill "$SIM_TEST" "$top_list" tb_lsu "$seed") $build_defines +test=$name +seed=$seed")
+done
 
 run_one() {
   local index=$1 name=$2 label=$3 stem=$4 command=$5

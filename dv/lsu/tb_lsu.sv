@@ -98,7 +98,7 @@ module tb_lsu;
   bit                             verbose;
 
   // Request driver
-  req_item_t                      req_queue        [        $];
+  req_item_t                      req_queue          [        $];
   req_item_t                      req_current;
   bit                             req_offering;
   int                             req_wait;
@@ -106,8 +106,9 @@ module tb_lsu;
   int                             req_gap_max;
   bit                             random_imm;
   int unsigned                    next_pc;
-  int                             next_tag         [NUM_WARPS];
+  int                             next_tag           [NUM_WARPS];
   logic                           ready_at_fall;
+  logic                           resp_ready_at_fall;
 
   // Result port
   int                             result_ready_pct;
@@ -117,26 +118,34 @@ module tb_lsu;
   vres_t                          held_result;
   row_data_t                      held_data;
 
-  // Memory request stability
+  // Memory request stability and order
   bit                             mem_req_was_held;
   mem_req_t                       held_mem_req;
+  bit                             last_request_valid;
+  int unsigned                    last_request_seq;
+  int                             last_request_index;
 
   // Reset sequencing, done by the driver so that its first cycle is exact
   int                             reset_left;
   bit                             release_pending;
   bit                             in_reset;
   bit                             rst_prev;
-  req_item_t                      first_after_reset[        $];
+  req_item_t                      first_after_reset  [        $];
   longint                         reset_end_cycle;
   int                             reads_at_reset;
 
   // Register model
   bit                             l1_enable;
   bit                             err_valid;
-  err_rec_t                       err_first        [        $];
+  err_rec_t                       err_first          [        $];
   logic              [WARP_W-1:0] err_warp;
   logic              [  PC_W-1:0] err_pc;
   longint                         err_count;
+
+  // Counter model: reads since the counters were last cleared, which MISSES
+  // must equal while the counters stay enabled
+  int                             reads_base;
+  bit                             counters_paused;
 
   // Statistics
   typedef struct {
@@ -147,6 +156,7 @@ module tb_lsu;
 
   done_t  done_log        [$];
   longint accept_log      [$];
+  longint result_log      [$];
   bit     log_accepts;
   int     accepted;
   int     returned;
@@ -205,7 +215,8 @@ module tb_lsu;
     if (!rst_n) begin
       if (req_ready !== 1'b0 || mem_resp_ready !== 1'b0 || pready !== 1'b0)
         fail("reset: a ready output is high during reset");
-      if (!rst_prev && (result_valid !== 1'b0 || mem_req_valid !== 1'b0 || error_valid !== 1'b0))
+      if (error_valid !== 1'b0) fail("reset: o_error_valid is high during reset");
+      if (!rst_prev && (result_valid !== 1'b0 || mem_req_valid !== 1'b0))
         fail("reset: a valid output is high after the first edge in reset");
       rst_prev = 1'b0;
       result_was_held = 1'b0;
@@ -221,6 +232,8 @@ module tb_lsu;
     if ($isunknown({req_ready, result_valid, mem_req_valid, mem_resp_ready, error_valid, pready}))
       fail("ports: a valid or ready output is unknown");
     if (pready !== 1'b1) fail("apb: o_pready is low outside reset");
+    if (cycle == reset_end_cycle && (req_ready !== 1'b1 || mem_resp_ready !== 1'b1))
+      fail("reset: o_req_ready or o_mem_resp_ready is low in the first cycle after reset");
 
     if (verbose)
       $display(
@@ -239,8 +252,12 @@ module tb_lsu;
       );
 
     // Request port
+    // Both readies come from registered state, so the inputs driven at the
+    // falling edge cannot move them
     if (req_ready !== ready_at_fall && cycle != reset_end_cycle)
       fail("request: o_req_ready changed after the inputs of the cycle were driven");
+    if (mem_resp_ready !== resp_ready_at_fall && cycle != reset_end_cycle)
+      fail("memory: o_mem_resp_ready changed after the inputs of the cycle were driven");
     if (req_valid && req_ready === 1'b1) begin
       u = model.accept(req_current.disp, req_current.ops, cycle);
       req_offering = 1'b0;
@@ -286,6 +303,7 @@ module tb_lsu;
         d.valid_cycle = result_since;
         d.taken_cycle = cycle;
         done_log.push_back(d);
+        if (log_accepts) result_log.push_back(cycle);
         returned++;
       end
     end else begin
@@ -304,8 +322,7 @@ module tb_lsu;
       fail("memory: a request was withdrawn or changed before it was taken");
     mem_req_was_held = 1'b0;
     if (mem_req_valid === 1'b1 && mem_req_ready) begin
-      check_mem_req(mem_req);
-      mem.take(cycle, mem_req);
+      mem.take(cycle, mem_req, check_mem_req(mem_req));
     end else if (mem_req_valid === 1'b1) begin
       mem_req_was_held = 1'b1;
       held_mem_req = mem_req;
@@ -361,22 +378,26 @@ module tb_lsu;
     end
   endfunction
 
-  // A write must be the next line write of the stores in acceptance order,
-  // and a read must serve a load in flight
-  function automatic void check_mem_req(mem_req_t r);
+  // Requests come in acceptance order, and a micro-op's own in the order of
+  // its line accesses. A write must be the next line write of the stores,
+  // with its bytes, and a read must be a later line access of a load in
+  // flight that no pending write precedes. The result is the owner of a
+  // write.
+  function automatic int unsigned check_mem_req(mem_req_t r);
+    int unsigned seq = 0;
+    int index = 0;
+    bit found = 1'b0;
     if (model.inflight.size() == 0) fail("memory: request while no micro-op is in flight");
     if (r.write) begin
       line_write_t w;
+      line_data_t  enabled;
       if (model.expected_writes.size() == 0) begin
         fail($sformatf("memory: write to line %0h that no store sent", r.line));
-        return;
+        return 0;
       end
       w = model.expected_writes.pop_front();
-      if (r.line != w.line || r.byte_en != w.byte_en || (r.data & byte_bits(
-              w.byte_en
-          )) != (w.data & byte_bits(
-              w.byte_en
-          )))
+      enabled = byte_bits(w.byte_en);
+      if (r.line != w.line || r.byte_en != w.byte_en || (r.data & enabled) != (w.data & enabled))
         fail($sformatf(
              "memory: write to line %0h enables %h, expected line %0h enables %h%s",
              r.line,
@@ -385,15 +406,45 @@ module tb_lsu;
              w.byte_en,
              (r.line == w.line && r.byte_en == w.byte_en) ? " (data differs)" : ""
              ));
+      if (!after_last_request(w.seq, w.index))
+        fail($sformatf(
+             "memory: write to line %0h offered after a request of a later micro-op", r.line));
+      seq   = w.seq;
+      index = w.index;
     end else begin
-      bit wanted = 1'b0;
       foreach (model.inflight[i]) begin
         cws_lsu_ref_uop u = model.inflight[i];
-        if (!u.is_global() || u.op.store) continue;
-        foreach (u.lines[k]) if (u.lines[k] == r.line) wanted = 1'b1;
+        if (found || !u.is_global() || u.op.store) continue;
+        foreach (u.lines[k]) begin
+          if (!found && u.lines[k] == r.line && after_last_request(u.seq, k)) begin
+            found = 1'b1;
+            seq   = u.seq;
+            index = k;
+          end
+        end
       end
-      if (!wanted) fail($sformatf("memory: read of line %0h that no load in flight needs", r.line));
+      if (!found) begin
+        fail($sformatf("memory: read of line %0h that no load in flight needs at this point", r.line
+             ));
+        return 0;
+      end
+      if (model.expected_writes.size() > 0 && (model.expected_writes[0].seq < seq
+          || (model.expected_writes[0].seq == seq && model.expected_writes[0].index < index)))
+        fail($sformatf(
+             "memory: read of line %0h offered ahead of an older store's write to line %0h",
+             r.line,
+             model.expected_writes[0].line
+             ));
     end
+    last_request_valid = 1'b1;
+    last_request_seq   = seq;
+    last_request_index = index;
+    return seq;
+  endfunction
+
+  function automatic bit after_last_request(int unsigned seq, int index);
+    return !last_request_valid || seq > last_request_seq
+        || (seq == last_request_seq && index > last_request_index);
   endfunction
 
   function automatic line_data_t byte_bits(line_mask_t byte_en);
@@ -409,6 +460,7 @@ module tb_lsu;
 
   task automatic drive();
     ready_at_fall = req_ready;
+    resp_ready_at_fall = mem_resp_ready;
 
     // Reset, counted here so that its last cycle is exact
     if (release_pending) begin
@@ -416,13 +468,15 @@ module tb_lsu;
       release_pending = 1'b0;
       in_reset = 1'b0;
       reset_end_cycle = cycle;
-      ready_at_fall = 1'bx;
       while (first_after_reset.size() > 0) req_queue.push_front(first_after_reset.pop_back());
     end else if (reset_left > 0) begin
       if (!in_reset) begin
         in_reset = 1'b1;
         if (mem.reads_out > 0) cover_test.reset_misses_in_flight = 1'b1;
         reads_at_reset = mem.reads;
+        reads_base = mem.reads;
+        counters_paused = 1'b0;
+        last_request_valid = 1'b0;
         reconcile_memory();
         model.reset();
         mem.reset();
@@ -570,6 +624,8 @@ module tb_lsu;
     wait_idle();
     apb_write(LSU_ADDR_COUNTER_CTRL, 32'h3);
     model.clear_counters();
+    reads_base = mem.reads;
+    counters_paused = 1'b0;
   endtask
 
   task automatic clear_errors();
@@ -618,6 +674,13 @@ module tb_lsu;
       fail($sformatf("counters: MISSES %0d, expected %0d", miss_count, misses));
     if (merges >= 0 && merge_count != merges)
       fail($sformatf("counters: MERGES %0d, expected %0d", merge_count, merges));
+    // Every read request is one miss
+    if (!counters_paused && miss_count != longint'(mem.reads - reads_base))
+      fail($sformatf(
+           "counters: MISSES %0d, but %0d read requests were made",
+           miss_count,
+           mem.reads - reads_base
+           ));
   endtask
 
   // First-error registers against the error events seen
@@ -629,16 +692,26 @@ module tb_lsu;
     apb_read(LSU_ADDR_ERR_PC, pc);
     apb_read(LSU_ADDR_ERR_ADDR, addr);
     apb_read(LSU_ADDR_ERR_COUNT, count);
-    if (status[0] !== err_valid) begin
-      fail($sformatf("errors: ERR_STATUS %08h, expected valid %0b", status, err_valid));
+    if (!err_valid) begin
+      if (status !== 0 || pc !== 0 || addr !== 0 || count !== 0)
+        fail($sformatf(
+             "errors: ERR_STATUS %08h ERR_PC %08h ERR_ADDR %08h ERR_COUNT %0d, expected 0",
+             status,
+             pc,
+             addr,
+             count
+             ));
       return;
     end
-    if (!err_valid) return;
-    foreach (err_first[i])
-      if (status[3:1] == 3'(err_first[i].cause) && status[20:16] == 5'(err_first[i].lane)
-        && addr == err_first[i].addr)
-        found = 1'b1;
-    if (!found || status[11:8] != 4'(err_warp) || pc != err_pc)
+    foreach (err_first[i]) begin
+      logic [31:0] expected = '0;
+      expected[0] = 1'b1;
+      expected[3:1] = 3'(err_first[i].cause);
+      expected[11:8] = 4'(err_warp);
+      expected[20:16] = 5'(err_first[i].lane);
+      if (status === expected && addr === err_first[i].addr) found = 1'b1;
+    end
+    if (!found || pc !== err_pc)
       fail($sformatf(
            "errors: ERR_STATUS %08h ERR_PC %0d ERR_ADDR %08h, expected warp %0d pc %0d and %s",
            status,
@@ -650,7 +723,7 @@ module tb_lsu;
                err_first
            )
            ));
-    if (count != 32'(err_count))
+    if (count !== 32'(err_count))
       fail($sformatf("errors: ERR_COUNT %0d, expected %0d", count, err_count));
     if (err_count >= 2) cover_test.err_count_several = 1'b1;
   endtask
@@ -789,6 +862,9 @@ module tb_lsu;
     result_hold = 1'b0;
     result_was_held = 1'b0;
     mem_req_was_held = 1'b0;
+    last_request_valid = 1'b0;
+    reads_base = 0;
+    counters_paused = 1'b0;
     reset_left = 0;
     release_pending = 1'b0;
     in_reset = 1'b0;
