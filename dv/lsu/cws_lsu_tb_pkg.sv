@@ -91,6 +91,7 @@ package cws_lsu_tb_pkg;
     longint            last_resp_cycle;
     line_t             read_log         [     $];
     longint            write_log        [     $];
+    longint            read_cycles      [     $];
 
     // Drive values of the next cycle
     bit                drive_req_ready;
@@ -191,6 +192,7 @@ package cws_lsu_tb_pkg;
         reads_out++;
         if (reads_out > max_reads_out) max_reads_out = reads_out;
         read_log.push_back(p.line);
+        read_cycles.push_back(cycle);
         p.resp.error = faults.read_error.exists(p.line);
         if (p.resp.error) read_errors++;
         // An erroneous read carries noise, which the unit must not return

@@ -922,6 +922,82 @@ task automatic test_invalidate();
   final_checks();
 endtask
 
+// Another agent writes memory behind the L1: a bypass load sees it at once,
+// and every load after an INVALIDATE sees it. An INVALIDATE around the cycle
+// in which a fill passes leaves the line invalid.
+task automatic other_agent_write(int line);
+  for (int b = 0; b < LINE_BYTES; b++) begin
+    logic [7:0] value = 8'(rng.next());
+    word_t addr = line_addr(line) + word_t'(b);
+    mem.set_byte(addr, value);
+    model.gbyte_set(addr, value);
+  end
+endtask
+
+task automatic test_invalidate_other_agent();
+  int reads;
+  start_clean();
+  for (int round = 0; round < 3; round++) begin
+    int first = 140 + 8 * round;
+    for (int i = 0; i < 4; i++) send(make_req(i, LSU_LD_32, addr_line(first + i)));
+    wait_idle();
+    for (int i = 0; i < 4; i++) other_agent_write(first + i);
+    send_wait(make_req(0, BYPASS_LOADS[round], addr_line(first, round == 1 ? 2 : 0)));
+    invalidate_l1();
+    for (int i = 0; i < 4; i++) send(make_req(i, GLOBAL_LOADS[(i+round)%5], addr_line(first + i)));
+    wait_idle();
+  end
+
+  // INVALIDATE swept over the cycle in which a fill passes
+  for (int offset = -4; offset <= 8; offset++) begin
+    int line = 170 + offset + 4;
+    longint release_cycle;
+    mem.hold_reads = 1;
+    send(make_req(0, LSU_LD_32, addr_line(line)));
+    wait_reads(mem.reads + 1);
+    wait_cycles(4);
+    release_cycle  = cycle + 8;
+    mem.release_at = release_cycle;
+    mem.hold_reads = 0;
+    // The access phase falls in cycle release_cycle + offset
+    wait_until_cycle(release_cycle + offset - 2);
+    invalidate_l1();
+    wait_idle();
+    reads = mem.reads;
+    send_wait(make_req(1, LSU_LD_32, addr_line(line)));
+    if (mem.reads != reads + 1)
+      fail($sformatf(
+           "invalidate: the line stayed valid with the INVALIDATE %0d cycles from its fill", offset
+           ));
+  end
+  final_checks();
+endtask
+
+// An error event in the cycle of an ERR_STATUS clear starts the new record;
+// one a cycle earlier is cleared
+task automatic test_error_clear_same_cycle();
+  start_clean();
+  for (int offset = -2; offset <= 2; offset++) begin
+    longint access_cycle;
+    lane_words_t a = addr_line(180);
+    a[3] += 1;
+    send_wait(make_req(0, LSU_LD_U16, addr_line(181, 1)));
+    result_hold_until = cycle + 1000;
+    send(make_req(offset + 3, LSU_LD_32, a));
+    wait_accepted(accepted + 1);
+    wait_cycles(20);
+    access_cycle = cycle + 6;
+    // The result is taken in cycle access_cycle + offset
+    result_hold_until = access_cycle + offset;
+    wait_until_cycle(access_cycle - 2);
+    clear_errors();
+    wait_idle();
+    check_error_registers();
+  end
+  result_hold_until = 0;
+  final_checks();
+endtask
+
 // L1 disabled and enabled in mid-traffic
 task automatic test_l1_disable();
   int reads;
@@ -1317,18 +1393,14 @@ task automatic test_apb_regs();
   send_wait(make_req(0, LSU_LD_32, addr_line(700)));
   apb_write(LSU_ADDR_COUNTER_CTRL, 32'h0);
   apb_expect(LSU_ADDR_COUNTER_CTRL, 32'h0);
-  model.counters_enabled = 0;
-  counters_paused = 1;
   send_wait(make_req(0, LSU_LD_32, addr_line(700)));
   send_wait(make_req(0, LSU_LDS_32, addr_conflict(4)));
   check_counters(0, 1, 0);
   apb_write(LSU_ADDR_COUNTER_CTRL, 32'h1);
-  model.counters_enabled = 1;
   apb_expect(LSU_ADDR_COUNTER_CTRL, 32'h1);
   send_wait(make_req(0, LSU_LDS_32, addr_conflict(4)));
   check_counters(0, 1, 0);
   apb_write(LSU_ADDR_COUNTER_CTRL, 32'h3);
-  model.clear_counters();
   apb_expect(LSU_ADDR_COUNTER_CTRL, 32'h1);
   read_counter(LSU_ADDR_UOPS, value);
   if (value != 0) fail("apb: UOPS not cleared");
@@ -1573,23 +1645,32 @@ task automatic test_perf_split(bit shared);
 endtask
 
 // Memory requests one per cycle: a store touching n lines offers its n
-// writes in n consecutive cycles
-task automatic test_perf_store_lines();
+// writes in n consecutive cycles, and a load missing n lines its n reads
+task automatic test_perf_memory_requests();
   start_clean();
   for (int n = 2; n <= NUM_LANES; n *= 2) begin
-    int first;
-    int gaps = 0;
-    mem.write_log.delete();
-    send_wait(make_req(n % NUM_WARPS, LSU_ST_32, addr_lines(980, n)));
-    if (mem.write_log.size() != n) begin
-      fail($sformatf("perf stores: %0d writes for %0d lines", mem.write_log.size(), n));
-      continue;
+    for (int load = 0; load < 2; load++) begin
+      longint log[$];
+      int gaps = 0;
+      int first = 980 + 40 * load + n;
+      mem.write_log.delete();
+      mem.read_cycles.delete();
+      send_wait(make_req(n % NUM_WARPS, load ? LSU_LD_32 : LSU_ST_32, addr_lines(first, n)));
+      log = load ? mem.read_cycles : mem.write_log;
+      if (log.size() != n) begin
+        fail($sformatf("perf requests: %0d requests for %0d lines", log.size(), n));
+        continue;
+      end
+      foreach (log[i]) if (i > 0 && log[i] != log[i-1] + 1) gaps++;
+      $display("PERF %s of %0d lines: requests over %0d cycles, target %0d",
+               load ? "load" : "store", n, log[n-1] - log[0] + 1, n);
+      if (gaps != 0)
+        fail($sformatf(
+             "perf requests: the %0d %s of one micro-op were not back to back",
+             n,
+             load ? "reads" : "writes"
+             ));
     end
-    foreach (mem.write_log[i]) if (i > 0 && mem.write_log[i] != mem.write_log[i-1] + 1) gaps++;
-    $display("PERF store of %0d lines: writes over %0d cycles, target %0d", n,
-             mem.write_log[n-1] - mem.write_log[0] + 1, n);
-    if (gaps != 0)
-      fail($sformatf("perf stores: the %0d writes of one store were not back to back", n));
   end
   final_checks();
 endtask
@@ -1670,6 +1751,8 @@ string test_names[] = '{
     "bypass_load",
     "invalidate_mid_traffic",
     "l1_disable_mid_traffic",
+    "invalidate_other_agent",
+    "error_clear_same_cycle",
     "shared_conflicts",
     "shared_subword_stores",
     "review_fill_then_load",
@@ -1687,7 +1770,7 @@ string test_names[] = '{
     "perf_shared_stores",
     "perf_split_lines",
     "perf_split_conflicts",
-    "perf_store_lines",
+    "perf_memory_requests",
     "perf_hit_latency",
     "perf_misses_outstanding"
 };
@@ -1838,6 +1921,22 @@ end
 
 initial begin
   wait (tests_started);
+  if (test_name == "invalidate_other_agent") begin
+    test_invalidate_other_agent();
+    end_test();
+  end
+end
+
+initial begin
+  wait (tests_started);
+  if (test_name == "error_clear_same_cycle") begin
+    test_error_clear_same_cycle();
+    end_test();
+  end
+end
+
+initial begin
+  wait (tests_started);
   if (test_name == "shared_conflicts") begin
     test_shared_conflicts();
     end_test();
@@ -1974,8 +2073,8 @@ end
 
 initial begin
   wait (tests_started);
-  if (test_name == "perf_store_lines") begin
-    test_perf_store_lines();
+  if (test_name == "perf_memory_requests") begin
+    test_perf_memory_requests();
     end_test();
   end
 end

@@ -83,69 +83,77 @@ module tb_lsu;
   );
 
   // Environment
-  cws_lsu_rng                     rng;
-  cws_lsu_mem_faults              faults;
-  cws_lsu_ref                     model;
-  cws_lsu_mem                     mem;
+  cws_lsu_rng        rng;
+  cws_lsu_mem_faults faults;
+  cws_lsu_ref        model;
+  cws_lsu_mem        mem;
 
-  string                          test_name;
-  int unsigned                    seed;
-  longint                         cycle;
-  int                             error_count;
-  longint                         watchdog_limit;
-  bit                             env_ready;
-  bit                             tests_started;
-  bit                             verbose;
+  string             test_name;
+  int unsigned       seed;
+  longint            cycle;
+  int                error_count;
+  longint            watchdog_limit;
+  bit                env_ready;
+  bit                tests_started;
+  bit                verbose;
 
   // Request driver
-  req_item_t                      req_queue          [        $];
-  req_item_t                      req_current;
-  bit                             req_offering;
-  int                             req_wait;
-  int                             req_gap_pct;
-  int                             req_gap_max;
-  bit                             random_imm;
-  int unsigned                    next_pc;
-  int                             next_tag           [NUM_WARPS];
-  logic                           ready_at_fall;
-  logic                           resp_ready_at_fall;
+  req_item_t         req_queue          [        $];
+  req_item_t         req_current;
+  bit                req_offering;
+  int                req_wait;
+  int                req_gap_pct;
+  int                req_gap_max;
+  bit                random_imm;
+  int unsigned       next_pc;
+  int                next_tag           [NUM_WARPS];
+  logic              ready_at_fall;
+  logic              resp_ready_at_fall;
 
   // Result port
-  int                             result_ready_pct;
-  bit                             result_hold;
-  longint                         result_since;
-  bit                             result_was_held;
-  vres_t                          held_result;
-  row_data_t                      held_data;
+  int                result_ready_pct;
+  bit                result_hold;
+  longint            result_hold_until;
+  longint            result_since;
+  bit                result_was_held;
+  vres_t             held_result;
+  row_data_t         held_data;
+
+  // A response left waiting this long breaks the unit's bound on taking
+  // responses. The bound is the testbench's own, well above a fill's
+  // passage through the pipeline.
+  localparam int RESP_WAIT_LIMIT = 64;
+  int                       resp_wait;
 
   // Memory request stability and order
-  bit                             mem_req_was_held;
-  mem_req_t                       held_mem_req;
-  bit                             last_request_valid;
-  int unsigned                    last_request_seq;
-  int                             last_request_index;
+  bit                       mem_req_was_held;
+  mem_req_t                 held_mem_req;
+  bit                       last_request_valid;
+  int unsigned              last_request_seq;
+  int                       last_request_index;
 
   // Reset sequencing, done by the driver so that its first cycle is exact
-  int                             reset_left;
-  bit                             release_pending;
-  bit                             in_reset;
-  bit                             rst_prev;
-  req_item_t                      first_after_reset  [        $];
-  longint                         reset_end_cycle;
-  int                             reads_at_reset;
+  int                       reset_left;
+  bit                       release_pending;
+  bit                       in_reset;
+  bit                       rst_prev;
+  req_item_t                first_after_reset      [$];
+  longint                   reset_end_cycle;
+  int                       reads_at_reset;
 
   // Register model
-  bit                             l1_enable;
-  bit                             err_valid;
-  err_rec_t                       err_first          [        $];
-  logic              [WARP_W-1:0] err_warp;
-  logic              [  PC_W-1:0] err_pc;
-  longint                         err_count;
+  bit                       l1_enable;
+  bit                       err_valid;
+  err_rec_t                 err_first              [$];
+  logic        [WARP_W-1:0] err_warp;
+  logic        [  PC_W-1:0] err_pc;
+  longint                   err_count;
 
   // Counter model: reads since the counters were last cleared, which MISSES
   // must equal while the counters stay enabled
-  int                             reads_base;
-  bit                             counters_paused;
+  int                       reads_base;
+  bit                       counters_paused;
+  longint                   counters_cleared_cycle;
 
   // Statistics
   typedef struct {
@@ -277,6 +285,14 @@ module tb_lsu;
              ));
     end
 
+    // An error event in the cycle of an ERR_STATUS clear starts the new
+    // record, so the clear goes first
+    if (apb_write_effective(LSU_ADDR_ERR_STATUS) && pwdata[0]) begin
+      err_valid = 1'b0;
+      err_first.delete();
+      err_count = 0;
+    end
+
     // Result port
     if (result_was_held && (result_valid !== 1'b1 || result !== held_result
         || result_data !== held_data))
@@ -317,6 +333,20 @@ module tb_lsu;
     if (result_valid === 1'b1 && !result_ready && mem_resp_valid && mem_resp_ready === 1'b1)
       cover_next.resp_result_held = 1'b1;
 
+    // Register writes that the models follow. A counter clear drops the
+    // events of its own cycle, and an enable change starts in the next.
+    if (apb_write_effective(LSU_ADDR_COUNTER_CTRL)) begin
+      model.counters_enabled = pwdata[0];
+      if (!pwdata[0]) counters_paused = 1'b1;
+      if (pwdata[1]) begin
+        model.clear_counters();
+        reads_base = mem.reads;
+        counters_paused = !pwdata[0];
+        counters_cleared_cycle = cycle;
+      end
+    end
+    if (apb_write_effective(LSU_ADDR_CONFIG)) l1_enable = pwdata[0];
+
     // Memory request channel
     if (mem_req_was_held && (mem_req_valid !== 1'b1 || mem_req !== held_mem_req))
       fail("memory: a request was withdrawn or changed before it was taken");
@@ -328,7 +358,10 @@ module tb_lsu;
       held_mem_req = mem_req;
     end
 
-    // Memory response channel
+    // Memory response channel, with a bound on how long a response waits
+    resp_wait = (mem_resp_valid && mem_resp_ready !== 1'b1) ? resp_wait + 1 : 0;
+    if (resp_wait == RESP_WAIT_LIMIT)
+      fail($sformatf("memory: a response waited %0d cycles to be taken", RESP_WAIT_LIMIT));
     if (mem_resp_valid && mem_resp_ready === 1'b1) begin
       if (mem.present.resp.error && !mem.present.resp.write) cover_next.mem_read_error = 1'b1;
       if (mem.present.resp.error && mem.present.resp.write) cover_next.mem_write_error = 1'b1;
@@ -341,6 +374,12 @@ module tb_lsu;
     cover_pulse <= cover_next;
     cycle++;
   endtask
+
+  // An APB write in its access phase that the register block must act on:
+  // aligned, all strobes, to a writable register
+  function automatic bit apb_write_effective(logic [APB_ADDR_W-1:0] addr);
+    return psel && penable && pready && pwrite && paddr == addr && pstrb == 4'hF;
+  endfunction
 
   // Error event of a taken result and the first-error registers
   function automatic void check_error_event(cws_lsu_ref_uop u);
@@ -477,6 +516,8 @@ module tb_lsu;
         reads_base = mem.reads;
         counters_paused = 1'b0;
         last_request_valid = 1'b0;
+        counters_cleared_cycle = cycle;
+        resp_wait = 0;
         reconcile_memory();
         model.reset();
         mem.reset();
@@ -514,7 +555,7 @@ module tb_lsu;
     req_operands <= req_offering ? req_current.ops : '0;
 
     // Result port
-    result_ready <= !result_hold && rng.percent(result_ready_pct);
+    result_ready <= !result_hold && cycle >= result_hold_until && rng.percent(result_ready_pct);
 
     // Memory side
     mem.tick(cycle);
@@ -611,7 +652,6 @@ module tb_lsu;
   // Register writes that the models follow
   task automatic set_l1_enable(bit enable);
     apb_write(LSU_ADDR_CONFIG, 32'(enable));
-    l1_enable = enable;
   endtask
 
   task automatic invalidate_l1();
@@ -623,16 +663,10 @@ module tb_lsu;
   task automatic clear_counters();
     wait_idle();
     apb_write(LSU_ADDR_COUNTER_CTRL, 32'h3);
-    model.clear_counters();
-    reads_base = mem.reads;
-    counters_paused = 1'b0;
   endtask
 
   task automatic clear_errors();
     apb_write(LSU_ADDR_ERR_STATUS, 32'h1);
-    err_valid = 1'b0;
-    err_first.delete();
-    err_count = 0;
   endtask
 
   task automatic read_counter(logic [APB_ADDR_W-1:0] addr, output longint value);
@@ -645,7 +679,7 @@ module tb_lsu;
   localparam longint COUNTER_MASK = 64'hFFFF_FFFF;
 
   task automatic check_counters(int hits = -1, int misses = -1, int merges = -1);
-    longint uops, lines, hit_count, miss_count, merge_count, replay;
+    longint uops, lines, hit_count, miss_count, merge_count, replay, full, stall;
     wait_idle();
     read_counter(LSU_ADDR_UOPS, uops);
     read_counter(LSU_ADDR_LINE_ACCESSES, lines);
@@ -674,6 +708,16 @@ module tb_lsu;
       fail($sformatf("counters: MISSES %0d, expected %0d", miss_count, misses));
     if (merges >= 0 && merge_count != merges)
       fail($sformatf("counters: MERGES %0d, expected %0d", merge_count, merges));
+    // MSHR_FULL and MEM_STALL add at most one a cycle between them
+    read_counter(LSU_ADDR_MSHR_FULL, full);
+    read_counter(LSU_ADDR_MEM_STALL, stall);
+    if (!counters_paused && full + stall > cycle - counters_cleared_cycle)
+      fail($sformatf(
+           "counters: MSHR_FULL %0d + MEM_STALL %0d in %0d cycles",
+           full,
+           stall,
+           cycle - counters_cleared_cycle
+           ));
     // Every read request is one miss
     if (!counters_paused && miss_count != longint'(mem.reads - reads_base))
       fail($sformatf(
@@ -860,11 +904,14 @@ module tb_lsu;
     foreach (next_tag[w]) next_tag[w] = 0;
     result_ready_pct = 100;
     result_hold = 1'b0;
+    result_hold_until = 0;
     result_was_held = 1'b0;
     mem_req_was_held = 1'b0;
     last_request_valid = 1'b0;
     reads_base = 0;
     counters_paused = 1'b0;
+    counters_cleared_cycle = 0;
+    resp_wait = 0;
     reset_left = 0;
     release_pending = 1'b0;
     in_reset = 1'b0;
