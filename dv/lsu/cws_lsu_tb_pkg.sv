@@ -202,10 +202,13 @@ package cws_lsu_tb_pkg;
       pending.push_back(p);
     endfunction
 
-    // The response on the port was taken at the clock edge
-    function void resp_taken(longint cycle);
+    // The response on the port was taken at the clock edge. A write
+    // acknowledge gives back the sequence number of its store.
+    function int resp_taken(longint cycle);
       int id = int'(present.resp.id);
+      int owner = -1;
       if (present.resp.write) begin
+        owner = int'(write_owner[id]);
         write_count[id]--;
         if (write_count[id] == 0) write_count.delete(id);
       end else begin
@@ -215,6 +218,7 @@ package cws_lsu_tb_pkg;
       responses++;
       last_resp_cycle = cycle;
       presenting = 0;
+      return owner;
     endfunction
 
     // While reads are held, read_budget of them may still go

@@ -155,6 +155,10 @@ module tb_lsu;
   bit                       counters_paused;
   longint                   counters_cleared_cycle;
 
+  // Writes sent and acknowledges owed, by store sequence number
+  int                       writes_sent            [int unsigned];
+  int                       acks_owed              [int unsigned];
+
   // Statistics
   typedef struct {
     cws_lsu_ref_uop uop;
@@ -297,7 +301,10 @@ module tb_lsu;
     if (result_was_held && (result_valid !== 1'b1 || result !== held_result
         || result_data !== held_data))
       fail("result: a result was withdrawn or changed before it was taken");
-    if (result_valid === 1'b1 && !result_was_held) result_since = cycle;
+    if (result_valid === 1'b1 && !result_was_held) begin
+      result_since = cycle;
+      check_completion(result);
+    end
     result_was_held = 1'b0;
     if (result_valid === 1'b1 && result_ready) begin
       u = model.match(result);
@@ -352,7 +359,12 @@ module tb_lsu;
       fail("memory: a request was withdrawn or changed before it was taken");
     mem_req_was_held = 1'b0;
     if (mem_req_valid === 1'b1 && mem_req_ready) begin
-      mem.take(cycle, mem_req, check_mem_req(mem_req));
+      int unsigned owner = check_mem_req(mem_req);
+      mem.take(cycle, mem_req, owner);
+      if (mem_req.write) begin
+        writes_sent[owner] = writes_sent.exists(owner) ? writes_sent[owner] + 1 : 1;
+        acks_owed[owner]   = acks_owed.exists(owner) ? acks_owed[owner] + 1 : 1;
+      end
     end else if (mem_req_valid === 1'b1) begin
       mem_req_was_held = 1'b1;
       held_mem_req = mem_req;
@@ -363,9 +375,11 @@ module tb_lsu;
     if (resp_wait == RESP_WAIT_LIMIT)
       fail($sformatf("memory: a response waited %0d cycles to be taken", RESP_WAIT_LIMIT));
     if (mem_resp_valid && mem_resp_ready === 1'b1) begin
+      int owner;
       if (mem.present.resp.error && !mem.present.resp.write) cover_next.mem_read_error = 1'b1;
       if (mem.present.resp.error && mem.present.resp.write) cover_next.mem_write_error = 1'b1;
-      mem.resp_taken(cycle);
+      owner = mem.resp_taken(cycle);
+      if (owner >= 0 && acks_owed.exists(owner)) acks_owed[owner]--;
     end
 
     while (mem.errors.size() > 0) fail(mem.errors.pop_front());
@@ -374,6 +388,31 @@ module tb_lsu;
     cover_pulse <= cover_next;
     cycle++;
   endtask
+
+  // A global store completes once every line write of it is acknowledged,
+  // so its result is not offered earlier
+  function automatic void check_completion(vres_t r);
+    foreach (model.inflight[i]) begin
+      cws_lsu_ref_uop u = model.inflight[i];
+      disp_t d = u.disp;
+      if (d.warp != r.warp || d.dst_en != r.dst_en || d.dst != r.dst || d.mask != r.mask) continue;
+      if (u.is_global() && u.op.store) begin
+        int sent = writes_sent.exists(u.seq) ? writes_sent[u.seq] : 0;
+        int owed = acks_owed.exists(u.seq) ? acks_owed[u.seq] : 0;
+        if (sent != u.writes.size() || owed != 0)
+          fail($sformatf(
+               "result: store %s offered with %0d of %0d writes sent and %0d acknowledges owed",
+               u.describe(),
+               sent,
+               u.writes.size(),
+               owed
+               ));
+        writes_sent.delete(u.seq);
+        acks_owed.delete(u.seq);
+      end
+      return;
+    end
+  endfunction
 
   // An APB write in its access phase that the register block must act on:
   // aligned, all strobes, to a writable register
@@ -516,6 +555,8 @@ module tb_lsu;
         reads_base = mem.reads;
         counters_paused = 1'b0;
         last_request_valid = 1'b0;
+        writes_sent.delete();
+        acks_owed.delete();
         counters_cleared_cycle = cycle;
         resp_wait = 0;
         reconcile_memory();
