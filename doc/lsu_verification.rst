@@ -1,0 +1,232 @@
+Load-store unit verification
+============================
+
+The standalone testbench ``tb_lsu`` drives ``cws_lsu`` through its ports
+only. A request driver offers micro-ops, a result port model takes results
+with random backpressure, a memory-side model answers line reads and writes,
+and an APB4 driver reaches the registers. Every transaction is checked
+against a reference model of the unit. The model and the tests are written
+from the load-store unit section of the interface specification, without
+reference to the RTL. Where the two disagree, the specification decides.
+
+Testbench structure
+-------------------
+
+``tb_lsu`` builds at the full size by default and at the proof size with
+``CWS_SIZE_PROOF``. All inputs are driven at the falling clock edge and all
+outputs are sampled at the rising edge, as in the issue stage's testbench.
+Every model draws from its own xorshift generator seeded from ``+seed``, and
+the run options randomize the unit's initial state.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Part
+     - What it does
+   * - Reference model
+     - ``cws_lsu_ref_model_pkg`` performs every micro-op whole at its
+       acceptance, in acceptance order, on a flat global memory and a flat
+       shared memory, as the Memory order rule of the specification states.
+       It predicts every result lane, the error record and event of every
+       micro-op, the line writes of every store with their byte enables and
+       data, and the counters that follow from the micro-ops alone. Shared
+       bytes count as known only once written since reset.
+   * - Memory side
+     - Takes requests with random ready, performs each one when it takes it
+       (so requests to one line are performed in the order taken), and
+       answers after a random latency in random order. Lines listed as
+       failing are answered with the error flag, and a failed write is not
+       performed. Tests can hold reads, writes or every answer until a
+       given cycle, or release a given number of reads.
+   * - Request driver
+     - Offers micro-ops from a queue with random gaps, or from a given
+       cycle on. It gives each micro-op a ``dst`` that no micro-op of its
+       warp in flight uses, so that every result names one micro-op, and a
+       pc that counts up.
+   * - Result port
+     - Random ready, held low for a time, or released in a given cycle.
+   * - APB driver
+     - One setup cycle and access cycles until PREADY. The register model
+       follows the writes it sees at the port, in the order that the
+       specification gives for events in the same cycle.
+
+The checks run in every test:
+
+* Every result matches exactly one micro-op in flight by warp, ``dst_en``,
+  ``dst`` and mask, and every lane of its row equals the model's, 0 included
+  for lanes outside the mask, faulted lanes, failed reads and stores.
+* ``o_error_valid`` is high exactly in the cycles in which a result with an
+  error is taken, with the micro-op's warp, pc and first cause.
+* Memory requests come in acceptance order, and a micro-op's own in the
+  order of its line accesses. Each write is the next line write of the
+  stores, with its byte enables and data. Each read serves a later line
+  access of a load in flight and never passes an older store's write.
+* Read ids stay below ``NUM_MSHRS`` and are never reused before their
+  answer is taken. Writes of one store share one id below ``PMT_ENTRIES``,
+  which no other store takes while acknowledges are owed.
+* A global store's result is not offered before all its writes are
+  acknowledged.
+* A result or memory request stays unchanged until it is taken.
+  ``o_req_ready`` and ``o_mem_resp_ready`` do not move between the falling
+  edge, where the inputs change, and the rising edge.
+* At most ``PMT_ENTRIES`` micro-ops are in flight, and a memory response
+  waits at most 64 cycles to be taken. The 64 is the testbench's own bound.
+* During reset every ready output and ``o_error_valid`` are low, and the
+  result and memory request valids are low from the second edge. In the
+  first cycle after reset ``o_req_ready`` and ``o_mem_resp_ready`` are high.
+  At a reset, every byte that a store in flight changed must hold its old
+  value or one that a store in flight wrote.
+* At the end the memory side's contents equal the model's, every line write
+  was sent, ``UOPS``, ``LINE_ACCESSES`` and ``SHARED_REPLAY`` equal the
+  model's counts, ``HITS`` + ``MISSES`` + ``MERGES`` equals the global load
+  line accesses, ``MISSES`` equals the read requests made, ``MSHR_FULL`` +
+  ``MEM_STALL`` does not exceed the cycles since the clear, and the error
+  registers hold the first error event with the count of the later ones.
+
+Tests
+-----
+
+``dv/lsu/tests.txt`` lists the full-size runs and ``dv/lsu/tests_proof.txt``
+the proof-size runs, one ``NAME SEED`` a line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - What it covers
+   * - ``ref_model_selftest``
+     - The model alone against values worked out by hand: every size and
+       sign at every byte offset, overlapping store lanes, line order,
+       conflict degrees, fault priority, error records and counters
+   * - ``smoke``, ``coalesced``
+     - Fully coalesced loads and stores, exact hit and miss counts
+   * - ``strides``, ``same_address``, ``scatter``
+     - Strides of 2, 4 and 32 words, every lane on one address, random
+       scatter
+   * - ``subword_sizes``, ``store_byte_overlap``
+     - Every sub-word size and sign at every byte offset in both spaces, two
+       lanes of one store on one byte
+   * - ``lane_faults``
+     - Misaligned lanes, shared lanes out of range, both in one lane, ten
+       unknown opcodes, an unknown opcode with an empty mask, every lane
+       faulted, ``ERR_COUNT`` and its clear
+   * - ``hit_under_miss``
+     - Hit after miss, and hits of another warp and of the same warp
+       returning while a miss is held
+   * - ``merge_limit``, ``mshr_limit``
+     - One to four targets on one line and a fifth that waits, a
+       seventeenth line that waits for an MSHR, ``MSHR_FULL``
+   * - ``eviction_order``
+     - Free ways filled first, a further line of the set replacing one
+   * - ``store_fill_in_flight``, ``load_after_store``
+     - A store to a line whose fill is in flight, then a load of it from
+       another warp; a load right behind a store of the same warp
+   * - ``bypass_load``
+     - LD.CG never hits, never merges and installs nothing
+   * - ``invalidate_mid_traffic``, ``l1_disable_mid_traffic``,
+       ``invalidate_other_agent``
+     - ``INVALIDATE`` and ``L1_ENABLE`` in mid-traffic and with fills in
+       flight, a line kept across a disable, a fill replacing a valid copy,
+       writes of another agent seen after ``INVALIDATE`` and by LD.CG, and
+       ``INVALIDATE`` swept over the cycle of a fill
+   * - ``shared_conflicts``, ``shared_subword_stores``
+     - Shared accesses without conflict, with 2- to 32-way conflicts and
+       broadcast, and back-to-back sub-word stores to one word from one and
+       two warps followed by a word load
+   * - ``review_fill_then_load``
+     - Finding L1 of the design review: with the L1 disabled, after a bypass
+       load and after a failed read, a load of the line offered from 4
+       cycles before to 8 cycles after the fill's answer
+   * - ``review_error_events``
+     - Finding L4: a misaligned micro-op swept around a failed fill, a
+       micro-op with two failed lines, failed reads merged by several
+       micro-ops, one event each
+   * - ``error_clear_same_cycle``
+     - An error event swept around the cycle of an ``ERR_STATUS`` clear
+   * - ``result_port_held``, ``response_independence``
+     - The result port held until the table is full; memory answers taken
+       while the result port and the request channel are held,
+       ``MEM_STALL``
+   * - ``mem_errors``
+     - Failed reads and writes, alone and in mid-traffic
+   * - ``reset_in_flight``
+     - Reset with misses and stores in flight, then a micro-op and an APB
+       read in the first cycle after it
+   * - ``apb_regs``, ``apb_conventions``
+     - Reset values, read-only and unmapped addresses, ``CONFIG`` fields,
+       counter enable and clear, misaligned addresses and partial strobes
+   * - ``random``, ``random_reset``
+     - Random mixes of every opcode, fault and failed line under random
+       backpressure, latency and immediates, with ``INVALIDATE`` and
+       ``L1_ENABLE`` writes in mid-traffic, and with resets in the second
+
+Rates and latency
+-----------------
+
+Each figure is measured from the ports, printed on a ``PERF`` line and
+failed when it misses the specification's target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Measures
+   * - ``perf_global_hits``
+     - Micro-ops accepted and results taken over 20,000 cycles of LD.32 hits,
+       one line each, and the latency of every hit in the stream
+   * - ``perf_shared_loads``, ``perf_shared_stores``
+     - Micro-ops accepted over 20,000 cycles without conflict
+   * - ``perf_split_lines``, ``perf_split_conflicts``
+     - Cycles per micro-op for 2 to 32 lines and 2- to 32-way conflicts
+   * - ``perf_memory_requests``
+     - The reads of a load and the writes of a store on 2 to 32 lines, in
+       consecutive cycles
+   * - ``perf_hit_latency``
+     - Accept to result valid of single load hits into an idle unit
+   * - ``perf_misses_outstanding``
+     - Reads outstanding with every response held, and four micro-ops
+       merged on each line
+
+Cover points
+------------
+
+Each cover point is a ``cover property`` at the end of ``tb_lsu``. Points
+raised by the testbench's own state are sampled one cycle after the event.
+
+* ``c_pmt_full``: micro-ops in flight reach ``PMT_ENTRIES``.
+* ``c_mshr_full``: reads owed by the memory side reach ``NUM_MSHRS``.
+* ``c_request_held``, ``c_result_held``, ``c_mem_request_held``,
+  ``c_mem_response_held``, ``c_response_while_result_held``: backpressure
+  on every port.
+* ``c_error_misaligned``, ``c_error_range``, ``c_error_opcode``,
+  ``c_error_mem_read``, ``c_error_mem_write``: every cause at the error port.
+* ``c_mem_read_error_answer``, ``c_mem_write_error_answer``,
+  ``c_all_lanes_faulted``, ``c_two_error_lines``, ``c_error_count_several``.
+* ``g_conflict[k].c_conflict`` for ``k`` from 1 to ``NUM_LANES``: a shared
+  micro-op with ``k`` accesses accepted.
+* ``g_targets[k].c_targets`` for ``k`` from 1 to ``MSHR_TARGETS``: ``MERGES``
+  shows ``k`` micro-ops on one line in ``merge_limit``.
+* ``c_bypass_load``, ``c_reset_with_misses``,
+  ``c_request_first_cycle_after_reset``.
+
+These points need the unit's internal state and are left to the RTL's own
+cover properties: the memory request queue, the fill buffer, the two skid
+buffers and the completion FIFO full; an MSHR with each number of targets;
+a fill of a stale MSHR reaching the lookup; a fill taking the lookup while
+an access waits; a shared access forwarded from the sub-word write-back
+register; and a fill replacing a valid copy.
+
+Running
+-------
+
+``dv/lsu/run_tests.sh`` builds ``tb_lsu`` at both sizes against
+``rtl/cws_lsu.f`` and runs both lists, with the same environment as
+``dv/run_tests.sh`` (``VERILATOR_BUILD``, ``VERILATOR_RUN``, ``SIM_TEST``,
+``BUILD_DIR``, ``JOBS``). The first test of each list runs again under the
+simulator. A failing test listed in ``dv/tests/known_issues.txt`` as
+``lsu/NAME`` does not fail the run. With ``LSU_STUB=1`` the script builds
+against a stand-in that takes micro-ops and answers nothing, runs only
+``ref_model_selftest``, and still fails, because the unit was not tested.
