@@ -1558,7 +1558,8 @@ task automatic stream_rate(string name, int per_uop, int window, int warmup);
   first = accept_log[0];
   wait_until_cycle(first + warmup + window + 2);
   got = accepts_between(first + warmup, first + warmup + window);
-  report_rate(name, got, window / per_uop, window);
+  // A window of n-cycle micro-ops can cut one at either end
+  report_rate(name, got, per_uop > 1 ? window / per_uop - 1 : window, window);
   if (per_uop > 1 && got > window / per_uop + 1)
     fail(
         $sformatf(
