@@ -123,6 +123,9 @@ the proof-size runs, one ``NAME SEED`` a line.
    * - ``store_fill_in_flight``, ``load_after_store``
      - A store to a line whose fill is in flight, then a load of it from
        another warp; a load right behind a store of the same warp
+   * - ``store_completion``
+     - A store right behind a miss to its line, with the memory side holding
+       requests and then the write acknowledge
    * - ``bypass_load``
      - LD.CG never hits, never merges and installs nothing
    * - ``invalidate_mid_traffic``, ``l1_disable_mid_traffic``,
@@ -161,6 +164,32 @@ the proof-size runs, one ``NAME SEED`` a line.
      - Random mixes of every opcode, fault and failed line under random
        backpressure, latency and immediates, with ``INVALIDATE`` and
        ``L1_ENABLE`` writes in mid-traffic, and with resets in the second
+
+Each directed test of the protocol models' findings runs in one of the
+tests above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Protocol model case
+     - Test
+   * - Store with the L1 disabled
+     - ``l1_disable_mid_traffic``, which also checks the new read
+   * - Store completion waits for its write, store waits for its
+       acknowledge
+     - ``store_completion``, and the completion check of every test
+   * - Invalidate in the fill's A3 cycle
+     - ``invalidate_other_agent``, whose sweep has another agent write the
+       line after the fill's read, so a fill left valid returns old data
+   * - Merge into a closed MSHR
+     - ``review_fill_then_load``
+   * - Store marks the MSHR stale
+     - ``store_fill_in_flight``
+   * - Invalidate marks the MSHR stale
+     - ``invalidate_mid_traffic``
+   * - One open MSHR per line, fill ahead of a stalled access
+     - ``merge_limit``
 
 Rates and latency
 -----------------

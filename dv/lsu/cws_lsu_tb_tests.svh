@@ -839,6 +839,39 @@ task automatic test_load_after_store();
   final_checks();
 endtask
 
+// A store right behind a miss to its line, with the memory side holding
+// requests and then the write acknowledge: the store's result waits for the
+// acknowledge, and comes exactly once
+task automatic test_store_completion();
+  start_clean();
+  for (int round = 0; round < 4; round++) begin
+    int line = 190 + round;
+    longint stall_end;
+    done_t d;
+    int unsigned store_pc;
+    mem.stall_until = cycle + 1000;
+    send(make_req(0, LSU_LD_32, addr_line(line)));
+    store_pc = next_pc + 1;
+    send(make_req(1, round % 2 ? LSU_ST_8 : LSU_ST_32, addr_line(line, 0)));
+    wait_accepted(accepted + 2);
+    wait_cycles(10 + 5 * round);
+    mem.hold_writes = 1;
+    mem.stall_until = cycle;
+    wait_cycles(100);
+    if (find_done(store_pc).uop != null)
+      fail("store completion: the store returned with its acknowledge held");
+    stall_end = cycle;
+    mem.hold_writes = 0;
+    wait_idle();
+    d = find_done(store_pc);
+    if (d.uop == null) fail("store completion: the store did not return");
+    else if (d.valid_cycle <= stall_end)
+      fail("store completion: the store's result came before its acknowledge");
+    send_wait(make_req(2, LSU_LD_32, addr_line(line)));
+  end
+  final_checks();
+endtask
+
 // LD.CG never hits, never merges and installs nothing
 task automatic test_bypass();
   int reads;
@@ -948,23 +981,30 @@ task automatic test_invalidate_other_agent();
     wait_idle();
   end
 
-  // INVALIDATE swept over the cycle in which a fill passes
+  // INVALIDATE swept over the cycle in which a fill passes. Another agent
+  // writes the line after the memory side read it for the fill, so a fill
+  // left valid would serve the old data to the load after the INVALIDATE.
   for (int offset = -4; offset <= 8; offset++) begin
     int line = 170 + offset + 4;
-    longint release_cycle;
+    longint release_cycle, access_cycle;
+    req_item_t it;
     mem.hold_reads = 1;
     send(make_req(0, LSU_LD_32, addr_line(line)));
     wait_reads(mem.reads + 1);
+    other_agent_write(line);
     wait_cycles(4);
-    release_cycle  = cycle + 8;
+    release_cycle = cycle + 8;
+    access_cycle = release_cycle + offset;
     mem.release_at = release_cycle;
     mem.hold_reads = 0;
-    // The access phase falls in cycle release_cycle + offset
-    wait_until_cycle(release_cycle + offset - 2);
+    it = make_req(1, LSU_LD_32, addr_line(line));
+    it.not_before = access_cycle + 1;
+    send(it);
+    wait_until_cycle(access_cycle - 2);
     invalidate_l1();
     wait_idle();
     reads = mem.reads;
-    send_wait(make_req(1, LSU_LD_32, addr_line(line)));
+    send_wait(make_req(2, LSU_LD_32, addr_line(line)));
     if (mem.reads != reads + 1)
       fail($sformatf(
            "invalidate: the line stayed valid with the INVALIDATE %0d cycles from its fill", offset
@@ -1046,7 +1086,9 @@ task automatic test_l1_disable();
   set_l1_enable(0);
   send_wait(make_req(1, LSU_ST_32, addr_line(132)));
   set_l1_enable(1);
+  reads = mem.reads;
   send_wait(make_req(2, LSU_LD_32, addr_line(132)));
+  if (mem.reads != reads + 1) fail("l1 disable: a store with the L1 disabled left its line valid");
   // A fill in flight when the L1 is disabled
   reads = mem.reads;
   mem.hold_reads = 1;
@@ -1145,6 +1187,7 @@ task automatic test_review_fill_then_load();
       int line = 200 + variant * 20 + offset + 4;
       longint release_cycle;
       if (variant == 2) faults.read_error[line_of(line_addr(line))] = 1'b1;
+      send_wait(make_req(2, LSU_ST_32, addr_line(line)));
       mem.hold_reads = 1;
       send(make_req(0, variant == 1 ? LSU_LDCG_32 : LSU_LD_32, addr_line(line)));
       wait_reads(mem.reads + 1);
@@ -1749,6 +1792,7 @@ string test_names[] = '{
     "eviction_order",
     "store_fill_in_flight",
     "load_after_store",
+    "store_completion",
     "bypass_load",
     "invalidate_mid_traffic",
     "l1_disable_mid_traffic",
@@ -1892,6 +1936,14 @@ initial begin
   wait (tests_started);
   if (test_name == "load_after_store") begin
     test_load_after_store();
+    end_test();
+  end
+end
+
+initial begin
+  wait (tests_started);
+  if (test_name == "store_completion") begin
+    test_store_completion();
     end_test();
   end
 end
