@@ -787,8 +787,8 @@ task automatic test_eviction();
     if (mem.reads == reads) fail("eviction: L1_WAYS + 1 lines of one set all hit");
     // Lines of other sets are untouched
     reads = mem.reads;
-    send_wait(make_req(2, LSU_LD_32, addr_line(same_set(first + 20, 0))));
-    send_wait(make_req(3, LSU_LD_32, addr_line(same_set(first + 20, 0))));
+    send_wait(make_req(2, LSU_LD_32, addr_line(same_set(first + 1, L1_WAYS + 2))));
+    send_wait(make_req(3, LSU_LD_32, addr_line(same_set(first + 1, L1_WAYS + 2))));
     if (mem.reads != reads + 1) fail("eviction: a line of another set did not stay");
   end
   final_checks();
@@ -1296,14 +1296,16 @@ endtask
 task automatic test_response_independence();
   int reads;
   longint stall;
+  // Half the table for loads and half for stores, at most six each
+  int count = PMT_ENTRIES / 2 < 6 ? PMT_ENTRIES / 2 : 6;
   start_clean();
   mem.hold_reads = 1;
   reads = mem.reads;
-  for (int i = 0; i < 6; i++) send(make_req(i, LSU_LD_32, addr_line(420 + i)));
-  wait_reads(reads + 6);
+  for (int i = 0; i < count; i++) send(make_req(i, LSU_LD_32, addr_line(420 + i)));
+  wait_reads(reads + count);
   result_hold = 1;
   mem.stall_until = cycle + 400;
-  for (int i = 0; i < 6; i++) send(make_req(i, LSU_ST_32, addr_line(430 + i)));
+  for (int i = 0; i < count; i++) send(make_req(i, LSU_ST_32, addr_line(430 + i)));
   wait_cycles(20);
   mem.hold_reads = 0;
   wait_cycles(100);
