@@ -96,71 +96,77 @@ the proof-size runs, one ``NAME SEED`` a line.
 
    * - Test
      - What it covers
-   * - ``ref_model_selftest``
+   * - ``lsu_model_selftest``
      - The model alone against values worked out by hand: every size and
        sign at every byte offset, overlapping store lanes, line order,
        conflict degrees, fault priority, error records and counters
-   * - ``smoke``, ``coalesced``
+   * - ``lsu_smoke``, ``lsu_coalesced``
      - Fully coalesced loads and stores, exact hit and miss counts
-   * - ``strides``, ``same_address``, ``scatter``
+   * - ``lsu_strides``, ``lsu_same_address``, ``lsu_scatter``
      - Strides of 2, 4 and 32 words, every lane on one address, random
        scatter
-   * - ``subword_sizes``, ``store_byte_overlap``
+   * - ``lsu_subword_sizes``, ``lsu_store_byte_overlap``
      - Every sub-word size and sign at every byte offset in both spaces, two
        lanes of one store on one byte
-   * - ``lane_faults``
+   * - ``lsu_lane_faults``
      - Misaligned lanes, shared lanes out of range, both in one lane, ten
        unknown opcodes, an unknown opcode with an empty mask, every lane
        faulted, ``ERR_COUNT`` and its clear
-   * - ``hit_under_miss``
+   * - ``lsu_hit_under_miss``
      - Hit after miss, and hits of another warp and of the same warp
        returning while a miss is held
-   * - ``merge_limit``, ``mshr_limit``
+   * - ``lsu_merge_limit``, ``lsu_mshr_limit``
      - One to four targets on one line and a fifth that waits, a
        seventeenth line that waits for an MSHR, ``MSHR_FULL``
-   * - ``eviction_order``
+   * - ``lsu_eviction``
      - Free ways filled first, a further line of the set replacing one
-   * - ``store_fill_in_flight``, ``load_after_store``
+   * - ``lsu_store_fill_in_flight``, ``lsu_load_after_store``
      - A store to a line whose fill is in flight, then a load of it from
        another warp; a load right behind a store of the same warp
-   * - ``store_completion``
-     - A store right behind a miss to its line, with the memory side holding
-       requests and then the write acknowledge
-   * - ``bypass_load``
+   * - ``lsu_store_completion``
+     - Finding L7: a store right behind a miss to its line, with the memory
+       side holding requests and then the write acknowledge
+   * - ``lsu_bypass_load``
      - LD.CG never hits, never merges and installs nothing
-   * - ``invalidate_mid_traffic``, ``l1_disable_mid_traffic``,
-       ``invalidate_other_agent``
+   * - ``lsu_invalidate_mid_traffic``, ``lsu_l1_disable_mid_traffic``,
+       ``lsu_invalidate_other_agent``
      - ``INVALIDATE`` and ``L1_ENABLE`` in mid-traffic and with fills in
        flight, a line kept across a disable, a fill replacing a valid copy,
-       writes of another agent seen after ``INVALIDATE`` and by LD.CG, and
-       ``INVALIDATE`` swept over the cycle of a fill
-   * - ``shared_conflicts``, ``shared_subword_stores``
+       and writes of another agent seen after ``INVALIDATE`` and by LD.CG
+   * - ``lsu_store_l1_disabled``
+     - Finding L6: a store with the L1 disabled, then a load after the L1 is
+       enabled again must read the line anew
+   * - ``lsu_invalidate_fill_sweep``
+     - Finding L8: ``INVALIDATE`` swept from 4 cycles before to 8 cycles
+       after a fill's answer, with another agent writing the line after the
+       fill's read, so a fill left valid returns old data
+   * - ``lsu_shared_conflicts``, ``lsu_shared_subword_stores``
      - Shared accesses without conflict, with 2- to 32-way conflicts and
        broadcast, and back-to-back sub-word stores to one word from one and
        two warps followed by a word load
-   * - ``review_fill_then_load``
+   * - ``lsu_merge_after_fill``
      - Finding L1 of the design review: with the L1 disabled, after a bypass
        load and after a failed read, a load of the line offered from 4
        cycles before to 8 cycles after the fill's answer
-   * - ``review_error_events``
+   * - ``lsu_error_events``
      - Finding L4: a misaligned micro-op swept around a failed fill, a
        micro-op with two failed lines, failed reads merged by several
        micro-ops, one event each
-   * - ``error_clear_same_cycle``
+   * - ``lsu_error_clear_same_cycle``
      - An error event swept around the cycle of an ``ERR_STATUS`` clear
-   * - ``result_port_held``, ``response_independence``
+   * - ``lsu_result_port_held``, ``lsu_response_independence``
      - The result port held until the table is full; memory answers taken
        while the result port and the request channel are held,
        ``MEM_STALL``
-   * - ``mem_errors``
+   * - ``lsu_mem_errors``
      - Failed reads and writes, alone and in mid-traffic
-   * - ``reset_in_flight``
+   * - ``lsu_reset_in_flight``
      - Reset with misses and stores in flight, then a micro-op and an APB
        read in the first cycle after it
-   * - ``apb_regs``, ``apb_conventions``
+   * - ``lsu_apb_regs``, ``lsu_apb_conventions``
      - Reset values, read-only and unmapped addresses, ``CONFIG`` fields,
        counter enable and clear, misaligned addresses and partial strobes
-   * - ``random``, ``random_reset``
+   * - ``lsu_random``, ``lsu_random_reset``
      - Random mixes of every opcode, fault and failed line under random
        backpressure, latency and immediates, with ``INVALIDATE`` and
        ``L1_ENABLE`` writes in mid-traffic, and with resets in the second
@@ -175,21 +181,20 @@ tests above.
    * - Protocol model case
      - Test
    * - Store with the L1 disabled
-     - ``l1_disable_mid_traffic``, which also checks the new read
+     - ``lsu_store_l1_disabled``
    * - Store completion waits for its write, store waits for its
        acknowledge
-     - ``store_completion``, and the completion check of every test
+     - ``lsu_store_completion``, and the completion check of every test
    * - Invalidate in the fill's A3 cycle
-     - ``invalidate_other_agent``, whose sweep has another agent write the
-       line after the fill's read, so a fill left valid returns old data
+     - ``lsu_invalidate_fill_sweep``
    * - Merge into a closed MSHR
-     - ``review_fill_then_load``
+     - ``lsu_merge_after_fill``
    * - Store marks the MSHR stale
-     - ``store_fill_in_flight``
+     - ``lsu_store_fill_in_flight``
    * - Invalidate marks the MSHR stale
-     - ``invalidate_mid_traffic``
+     - ``lsu_invalidate_mid_traffic``
    * - One open MSHR per line, fill ahead of a stalled access
-     - ``merge_limit``
+     - ``lsu_merge_limit``
 
 Rates and latency
 -----------------
@@ -203,19 +208,19 @@ failed when it misses the specification's target.
 
    * - Test
      - Measures
-   * - ``perf_global_hits``
+   * - ``lsu_perf_rate``
      - Micro-ops accepted and results taken over 20,000 cycles of LD.32 hits,
        one line each, and the latency of every hit in the stream
-   * - ``perf_shared_loads``, ``perf_shared_stores``
+   * - ``lsu_perf_shared_loads``, ``lsu_perf_shared_stores``
      - Micro-ops accepted over 20,000 cycles without conflict
-   * - ``perf_split_lines``, ``perf_split_conflicts``
+   * - ``lsu_perf_split_lines``, ``lsu_perf_split_conflicts``
      - Cycles per micro-op for 2 to 32 lines and 2- to 32-way conflicts
-   * - ``perf_memory_requests``
+   * - ``lsu_perf_memory_requests``
      - The reads of a load and the writes of a store on 2 to 32 lines, in
        consecutive cycles
-   * - ``perf_hit_latency``
+   * - ``lsu_perf_hit_latency``
      - Accept to result valid of single load hits into an idle unit
-   * - ``perf_misses_outstanding``
+   * - ``lsu_perf_misses_outstanding``
      - Reads outstanding with every response held, and four micro-ops
        merged on each line
 
@@ -237,7 +242,7 @@ raised by the testbench's own state are sampled one cycle after the event.
 * ``g_conflict[k].c_conflict`` for ``k`` from 1 to ``NUM_LANES``: a shared
   micro-op with ``k`` accesses accepted.
 * ``g_targets[k].c_targets`` for ``k`` from 1 to ``MSHR_TARGETS``: ``MERGES``
-  shows ``k`` micro-ops on one line in ``merge_limit``.
+  shows ``k`` micro-ops on one line in ``lsu_merge_limit``.
 * ``c_bypass_load``, ``c_reset_with_misses``,
   ``c_request_first_cycle_after_reset``.
 
@@ -255,7 +260,7 @@ Running
 ``rtl/cws_lsu.f`` and runs both lists, with the same environment as
 ``dv/run_tests.sh`` (``VERILATOR_BUILD``, ``VERILATOR_RUN``, ``SIM_TEST``,
 ``BUILD_DIR``, ``JOBS``). The first test of each list runs again under the
-simulator. A failing test listed in ``dv/tests/known_issues.txt`` as
-``lsu/NAME`` does not fail the run. With ``LSU_STUB=1`` the script builds
+simulator. A failing test listed in ``dv/tests/known_issues.txt`` does not
+fail the run. With ``LSU_STUB=1`` the script builds
 against a stand-in that takes micro-ops and answers nothing, runs only
-``ref_model_selftest``, and still fails, because the unit was not tested.
+``lsu_model_selftest``, and still fails, because the unit was not tested.

@@ -968,7 +968,6 @@ task automatic other_agent_write(int line);
 endtask
 
 task automatic test_invalidate_other_agent();
-  int reads;
   start_clean();
   for (int round = 0; round < 3; round++) begin
     int first = 140 + 8 * round;
@@ -980,7 +979,15 @@ task automatic test_invalidate_other_agent();
     for (int i = 0; i < 4; i++) send(make_req(i, GLOBAL_LOADS[(i+round)%5], addr_line(first + i)));
     wait_idle();
   end
+  final_checks();
+endtask
 
+// INVALIDATE around the cycle in which a fill passes the lookup, found by
+// the pipeline model: the line must not stay valid with the data read
+// before the INVALIDATE
+task automatic test_invalidate_fill_sweep();
+  int reads;
+  start_clean();
   // INVALIDATE swept over the cycle in which a fill passes. Another agent
   // writes the line after the memory side read it for the fill, so a fill
   // left valid would serve the old data to the load after the INVALIDATE.
@@ -1038,6 +1045,31 @@ task automatic test_error_clear_same_cycle();
   final_checks();
 endtask
 
+// A store with the L1 disabled invalidates its line, found by the message
+// model: after the L1 is enabled again the line is read anew
+task automatic test_store_l1_disabled();
+  int reads;
+  start_clean();
+  for (int round = 0; round < 4; round++) begin
+    int line = 136 + round;
+    send_wait(make_req(0, LSU_LD_32, addr_line(line)));
+    set_l1_enable(0);
+    send_wait(make_req(
+              1,
+              round % 2 ? LSU_ST_8 : LSU_ST_32,
+              addr_line(
+                  line, round % 2 ? 1 : 0
+              ),
+              round < 2 ? '1 : random_mask() | 1
+              ));
+    set_l1_enable(1);
+    reads = mem.reads;
+    send_wait(make_req(2, LSU_LD_32, addr_line(line)));
+    if (mem.reads != reads + 1) fail("store with the L1 disabled: the line stayed valid");
+  end
+  final_checks();
+endtask
+
 // L1 disabled and enabled in mid-traffic
 task automatic test_l1_disable();
   int reads;
@@ -1080,15 +1112,6 @@ task automatic test_l1_disable();
   for (int i = 0; i < 2 * L1_WAYS; i++)
     send_wait(make_req(6, LSU_LD_32, addr_line(same_set(134, i + 1))));
   send_wait(make_req(7, LSU_LD_32, addr_line(134)));
-  // A store while disabled must not leave a stale line behind
-  set_l1_enable(1);
-  send_wait(make_req(0, LSU_LD_32, addr_line(132)));
-  set_l1_enable(0);
-  send_wait(make_req(1, LSU_ST_32, addr_line(132)));
-  set_l1_enable(1);
-  reads = mem.reads;
-  send_wait(make_req(2, LSU_LD_32, addr_line(132)));
-  if (mem.reads != reads + 1) fail("l1 disable: a store with the L1 disabled left its line valid");
   // A fill in flight when the L1 is disabled
   reads = mem.reads;
   mem.hold_reads = 1;
@@ -1779,52 +1802,54 @@ endtask
 
 // One process per test keeps each simulator function small
 string test_names[] = '{
-    "ref_model_selftest",
-    "smoke",
-    "coalesced",
-    "strides",
-    "same_address",
-    "scatter",
-    "subword_sizes",
-    "store_byte_overlap",
-    "lane_faults",
-    "hit_under_miss",
-    "merge_limit",
-    "mshr_limit",
-    "eviction_order",
-    "store_fill_in_flight",
-    "load_after_store",
-    "store_completion",
-    "bypass_load",
-    "invalidate_mid_traffic",
-    "l1_disable_mid_traffic",
-    "invalidate_other_agent",
-    "error_clear_same_cycle",
-    "shared_conflicts",
-    "shared_subword_stores",
-    "review_fill_then_load",
-    "review_error_events",
-    "result_port_held",
-    "response_independence",
-    "mem_errors",
-    "reset_in_flight",
-    "apb_regs",
-    "apb_conventions",
-    "random",
-    "random_reset",
-    "perf_global_hits",
-    "perf_shared_loads",
-    "perf_shared_stores",
-    "perf_split_lines",
-    "perf_split_conflicts",
-    "perf_memory_requests",
-    "perf_hit_latency",
-    "perf_misses_outstanding"
+    "lsu_model_selftest",
+    "lsu_smoke",
+    "lsu_coalesced",
+    "lsu_strides",
+    "lsu_same_address",
+    "lsu_scatter",
+    "lsu_subword_sizes",
+    "lsu_store_byte_overlap",
+    "lsu_lane_faults",
+    "lsu_hit_under_miss",
+    "lsu_merge_limit",
+    "lsu_mshr_limit",
+    "lsu_eviction",
+    "lsu_store_fill_in_flight",
+    "lsu_load_after_store",
+    "lsu_store_completion",
+    "lsu_bypass_load",
+    "lsu_invalidate_mid_traffic",
+    "lsu_l1_disable_mid_traffic",
+    "lsu_store_l1_disabled",
+    "lsu_invalidate_fill_sweep",
+    "lsu_invalidate_other_agent",
+    "lsu_error_clear_same_cycle",
+    "lsu_shared_conflicts",
+    "lsu_shared_subword_stores",
+    "lsu_merge_after_fill",
+    "lsu_error_events",
+    "lsu_result_port_held",
+    "lsu_response_independence",
+    "lsu_mem_errors",
+    "lsu_reset_in_flight",
+    "lsu_apb_regs",
+    "lsu_apb_conventions",
+    "lsu_random",
+    "lsu_random_reset",
+    "lsu_perf_rate",
+    "lsu_perf_shared_loads",
+    "lsu_perf_shared_stores",
+    "lsu_perf_split_lines",
+    "lsu_perf_split_conflicts",
+    "lsu_perf_memory_requests",
+    "lsu_perf_hit_latency",
+    "lsu_perf_misses_outstanding"
 };
 
 initial begin
   wait (tests_started);
-  if (test_name == "ref_model_selftest") begin
+  if (test_name == "lsu_model_selftest") begin
     test_ref_model_selftest();
     end_test();
   end
@@ -1832,7 +1857,7 @@ end
 
 initial begin
   wait (tests_started);
-  if (test_name == "smoke") begin
+  if (test_name == "lsu_smoke") begin
     test_smoke();
     end_test();
   end
@@ -1840,7 +1865,7 @@ end
 
 initial begin
   wait (tests_started);
-  if (test_name == "coalesced") begin
+  if (test_name == "lsu_coalesced") begin
     test_coalesced();
     end_test();
   end
@@ -1848,7 +1873,7 @@ end
 
 initial begin
   wait (tests_started);
-  if (test_name == "strides") begin
+  if (test_name == "lsu_strides") begin
     test_strides();
     end_test();
   end
@@ -1856,7 +1881,7 @@ end
 
 initial begin
   wait (tests_started);
-  if (test_name == "same_address") begin
+  if (test_name == "lsu_same_address") begin
     test_same_address();
     end_test();
   end
@@ -1864,7 +1889,7 @@ end
 
 initial begin
   wait (tests_started);
-  if (test_name == "scatter") begin
+  if (test_name == "lsu_scatter") begin
     test_scatter();
     end_test();
   end
@@ -1872,7 +1897,7 @@ end
 
 initial begin
   wait (tests_started);
-  if (test_name == "subword_sizes") begin
+  if (test_name == "lsu_subword_sizes") begin
     test_subword();
     end_test();
   end
@@ -1880,7 +1905,7 @@ end
 
 initial begin
   wait (tests_started);
-  if (test_name == "store_byte_overlap") begin
+  if (test_name == "lsu_store_byte_overlap") begin
     test_store_overlap();
     end_test();
   end
@@ -1888,7 +1913,7 @@ end
 
 initial begin
   wait (tests_started);
-  if (test_name == "lane_faults") begin
+  if (test_name == "lsu_lane_faults") begin
     test_lane_faults();
     end_test();
   end
@@ -1896,7 +1921,7 @@ end
 
 initial begin
   wait (tests_started);
-  if (test_name == "hit_under_miss") begin
+  if (test_name == "lsu_hit_under_miss") begin
     test_hit_under_miss();
     end_test();
   end
@@ -1904,7 +1929,7 @@ end
 
 initial begin
   wait (tests_started);
-  if (test_name == "merge_limit") begin
+  if (test_name == "lsu_merge_limit") begin
     test_merge_limit();
     end_test();
   end
@@ -1912,7 +1937,7 @@ end
 
 initial begin
   wait (tests_started);
-  if (test_name == "mshr_limit") begin
+  if (test_name == "lsu_mshr_limit") begin
     test_mshr_limit();
     end_test();
   end
@@ -1920,7 +1945,7 @@ end
 
 initial begin
   wait (tests_started);
-  if (test_name == "eviction_order") begin
+  if (test_name == "lsu_eviction") begin
     test_eviction();
     end_test();
   end
@@ -1928,7 +1953,7 @@ end
 
 initial begin
   wait (tests_started);
-  if (test_name == "store_fill_in_flight") begin
+  if (test_name == "lsu_store_fill_in_flight") begin
     test_store_fill_in_flight();
     end_test();
   end
@@ -1936,7 +1961,7 @@ end
 
 initial begin
   wait (tests_started);
-  if (test_name == "load_after_store") begin
+  if (test_name == "lsu_load_after_store") begin
     test_load_after_store();
     end_test();
   end
@@ -1944,7 +1969,7 @@ end
 
 initial begin
   wait (tests_started);
-  if (test_name == "store_completion") begin
+  if (test_name == "lsu_store_completion") begin
     test_store_completion();
     end_test();
   end
@@ -1952,7 +1977,7 @@ end
 
 initial begin
   wait (tests_started);
-  if (test_name == "bypass_load") begin
+  if (test_name == "lsu_bypass_load") begin
     test_bypass();
     end_test();
   end
@@ -1960,7 +1985,7 @@ end
 
 initial begin
   wait (tests_started);
-  if (test_name == "invalidate_mid_traffic") begin
+  if (test_name == "lsu_invalidate_mid_traffic") begin
     test_invalidate();
     end_test();
   end
@@ -1968,7 +1993,7 @@ end
 
 initial begin
   wait (tests_started);
-  if (test_name == "l1_disable_mid_traffic") begin
+  if (test_name == "lsu_l1_disable_mid_traffic") begin
     test_l1_disable();
     end_test();
   end
@@ -1976,7 +2001,23 @@ end
 
 initial begin
   wait (tests_started);
-  if (test_name == "invalidate_other_agent") begin
+  if (test_name == "lsu_store_l1_disabled") begin
+    test_store_l1_disabled();
+    end_test();
+  end
+end
+
+initial begin
+  wait (tests_started);
+  if (test_name == "lsu_invalidate_fill_sweep") begin
+    test_invalidate_fill_sweep();
+    end_test();
+  end
+end
+
+initial begin
+  wait (tests_started);
+  if (test_name == "lsu_invalidate_other_agent") begin
     test_invalidate_other_agent();
     end_test();
   end
@@ -1984,7 +2025,7 @@ end
 
 initial begin
   wait (tests_started);
-  if (test_name == "error_clear_same_cycle") begin
+  if (test_name == "lsu_error_clear_same_cycle") begin
     test_error_clear_same_cycle();
     end_test();
   end
@@ -1992,7 +2033,7 @@ end
 
 initial begin
   wait (tests_started);
-  if (test_name == "shared_conflicts") begin
+  if (test_name == "lsu_shared_conflicts") begin
     test_shared_conflicts();
     end_test();
   end
@@ -2000,7 +2041,7 @@ end
 
 initial begin
   wait (tests_started);
-  if (test_name == "shared_subword_stores") begin
+  if (test_name == "lsu_shared_subword_stores") begin
     test_shared_subword_stores();
     end_test();
   end
@@ -2008,7 +2049,7 @@ end
 
 initial begin
   wait (tests_started);
-  if (test_name == "review_fill_then_load") begin
+  if (test_name == "lsu_merge_after_fill") begin
     test_review_fill_then_load();
     end_test();
   end
@@ -2016,7 +2057,7 @@ end
 
 initial begin
   wait (tests_started);
-  if (test_name == "review_error_events") begin
+  if (test_name == "lsu_error_events") begin
     test_review_error_events();
     end_test();
   end
@@ -2024,7 +2065,7 @@ end
 
 initial begin
   wait (tests_started);
-  if (test_name == "result_port_held") begin
+  if (test_name == "lsu_result_port_held") begin
     test_result_port_held();
     end_test();
   end
@@ -2032,7 +2073,7 @@ end
 
 initial begin
   wait (tests_started);
-  if (test_name == "response_independence") begin
+  if (test_name == "lsu_response_independence") begin
     test_response_independence();
     end_test();
   end
@@ -2040,7 +2081,7 @@ end
 
 initial begin
   wait (tests_started);
-  if (test_name == "mem_errors") begin
+  if (test_name == "lsu_mem_errors") begin
     test_mem_errors();
     end_test();
   end
@@ -2048,7 +2089,7 @@ end
 
 initial begin
   wait (tests_started);
-  if (test_name == "reset_in_flight") begin
+  if (test_name == "lsu_reset_in_flight") begin
     test_reset_in_flight();
     end_test();
   end
@@ -2056,7 +2097,7 @@ end
 
 initial begin
   wait (tests_started);
-  if (test_name == "apb_regs") begin
+  if (test_name == "lsu_apb_regs") begin
     test_apb_regs();
     end_test();
   end
@@ -2064,7 +2105,7 @@ end
 
 initial begin
   wait (tests_started);
-  if (test_name == "apb_conventions") begin
+  if (test_name == "lsu_apb_conventions") begin
     test_apb_conventions();
     end_test();
   end
@@ -2072,7 +2113,7 @@ end
 
 initial begin
   wait (tests_started);
-  if (test_name == "random") begin
+  if (test_name == "lsu_random") begin
     random_traffic(3000, 0);
     end_test();
   end
@@ -2080,7 +2121,7 @@ end
 
 initial begin
   wait (tests_started);
-  if (test_name == "random_reset") begin
+  if (test_name == "lsu_random_reset") begin
     random_traffic(3000, 1);
     end_test();
   end
@@ -2088,7 +2129,7 @@ end
 
 initial begin
   wait (tests_started);
-  if (test_name == "perf_global_hits") begin
+  if (test_name == "lsu_perf_rate") begin
     test_perf_global_hits();
     end_test();
   end
@@ -2096,7 +2137,7 @@ end
 
 initial begin
   wait (tests_started);
-  if (test_name == "perf_shared_loads") begin
+  if (test_name == "lsu_perf_shared_loads") begin
     test_perf_shared(0);
     end_test();
   end
@@ -2104,7 +2145,7 @@ end
 
 initial begin
   wait (tests_started);
-  if (test_name == "perf_shared_stores") begin
+  if (test_name == "lsu_perf_shared_stores") begin
     test_perf_shared(1);
     end_test();
   end
@@ -2112,7 +2153,7 @@ end
 
 initial begin
   wait (tests_started);
-  if (test_name == "perf_split_lines") begin
+  if (test_name == "lsu_perf_split_lines") begin
     test_perf_split(0);
     end_test();
   end
@@ -2120,7 +2161,7 @@ end
 
 initial begin
   wait (tests_started);
-  if (test_name == "perf_split_conflicts") begin
+  if (test_name == "lsu_perf_split_conflicts") begin
     test_perf_split(1);
     end_test();
   end
@@ -2128,7 +2169,7 @@ end
 
 initial begin
   wait (tests_started);
-  if (test_name == "perf_memory_requests") begin
+  if (test_name == "lsu_perf_memory_requests") begin
     test_perf_memory_requests();
     end_test();
   end
@@ -2136,7 +2177,7 @@ end
 
 initial begin
   wait (tests_started);
-  if (test_name == "perf_hit_latency") begin
+  if (test_name == "lsu_perf_hit_latency") begin
     test_perf_hit_latency();
     end_test();
   end
@@ -2144,7 +2185,7 @@ end
 
 initial begin
   wait (tests_started);
-  if (test_name == "perf_misses_outstanding") begin
+  if (test_name == "lsu_perf_misses_outstanding") begin
     test_perf_misses_outstanding();
     end_test();
   end

@@ -36,12 +36,12 @@ fill() {
   echo "${text//\{seed\}/$4}"
 }
 
-# Known issues of this list are named lsu/NAME
+# Known issues, one "NAME reason" a line, shared with the issue stage's list
 declare -A known
 if [[ -f $known_file ]]; then
   while read -r name reason; do
-    [[ $name == lsu/* ]] || continue
-    known[${name#lsu/}]=${reason:-no reason given}
+    [[ -z $name || $name == \#* ]] && continue
+    known[$name]=${reason:-no reason given}
   done <"$known_file"
 fi
 
@@ -80,7 +80,7 @@ for build_line in "${builds[@]}"; do
   else
     error "$tests_file is missing"
   fi
-  [[ $stub == 1 ]] && tests=("ref_model_selftest 1")
+  [[ $stub == 1 ]] && tests=("lsu_model_selftest 1")
   if ((${#tests[@]} == 0)); then
     error "$tests_file lists no test"
     continue
@@ -147,7 +147,7 @@ for result in "$out"/results/*; do
   if [[ $verdict == PASS ]]; then
     passed=$((passed + 1))
     echo "PASS  $label"
-    [[ -n ${known[$name]:-} ]] && echo "      lsu/$name passes and can leave $known_file"
+    [[ -n ${known[$name]:-} ]] && echo "      $name passes and can leave $known_file"
   elif [[ -n ${known[$name]:-} ]]; then
     known_failed=$((known_failed + 1))
     echo "KNOWN $label: $verdict, known issue: ${known[$name]}"

@@ -965,7 +965,7 @@ module tb_lsu;
     cover_next = '0;
     cover_pulse = '0;
     cover_test = '0;
-    if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
+    if (!$value$plusargs("test=%s", test_name)) test_name = "lsu_smoke";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     verbose = $test$plusargs("verbose");
     rng = new(seed);
