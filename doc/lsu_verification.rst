@@ -253,14 +253,39 @@ a fill of a stale MSHR reaching the lookup; a fill taking the lookup while
 an access waits; a shared access forwarded from the sub-word write-back
 register; and a fill replacing a valid copy.
 
+Attached build
+--------------
+
+A second build of the issue stage's ``tb_top`` puts the real unit on the
+issue stage's LSU port, with the memory-side model behind it. The define
+``CWS_TB_LSU_ATTACHED`` makes the LSU port model a subclass that offers the
+unit's ready and results on the port instead of its own. The unit's outputs
+come from registered state, so the copy taken just after the rising edge
+holds for the cycle. The issue stage's testbench addresses whole words with
+two LSU opcodes of its own, so a thin adapter turns its word address ``a``
+into byte address ``4a`` and its load and store into LD.32 and ST.32, and the
+memory side starts from the issue stage's memory image. The issue stage's
+reference model checks every load through the operands of later micro-ops,
+the port model compares every load lane with the model's value when the
+result is taken, and the final memory check reads the memory side.
+``dv/lsu/tests_attached.txt`` and ``dv/lsu/tests_attached_barrier.txt`` list
+the issue stage's tests that use the port, for the stack and the barrier
+build. A known issue of this build is listed as ``attached/NAME``.
+
+Tests that hold one warp's LSU results or count LSU micro-ops outstanding
+past the unit's table are left out, because the port model's hold and
+latency knobs have no meaning once the unit answers.
+
 Running
 -------
 
 ``dv/lsu/run_tests.sh`` builds ``tb_lsu`` at both sizes against
 ``rtl/cws_lsu.f`` and runs both lists, with the same environment as
 ``dv/run_tests.sh`` (``VERILATOR_BUILD``, ``VERILATOR_RUN``, ``SIM_TEST``,
-``BUILD_DIR``, ``JOBS``). The first test of each list runs again under the
-simulator. A failing test listed in ``dv/tests/known_issues.txt`` does not
+``BUILD_DIR``, ``JOBS``), and builds and runs the attached build in both
+divergence builds. The first test of each standalone list runs again under
+the simulator. A failing test listed in ``dv/tests/known_issues.txt`` does not
 fail the run. With ``LSU_STUB=1`` the script builds
 against a stand-in that takes micro-ops and answers nothing, runs only
-``lsu_model_selftest``, and still fails, because the unit was not tested.
+``lsu_model_selftest``, builds the attached build without running it, and
+still fails, because the unit was not tested.

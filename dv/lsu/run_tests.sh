@@ -104,6 +104,57 @@ for build_line in "${builds[@]}"; do
   runs+=("$name|$name seed $seed, $build size (simulator)|$dir/logs/$name-simulator|$(fill "$SIM_TEST" "$top_list" tb_lsu "$seed") $build_defines +test=$name +seed=$seed")
 done
 
+# Attached build: the issue stage's testbench with the unit on its LSU port,
+# in both divergence builds. Files of the unit's list that the issue stage's
+# list already holds are left out, so no package is read twice.
+attached=(
+  "stack rtl/cws_stack.f dv/lsu/tests_attached.txt"
+  "barrier rtl/cws_barrier.f dv/lsu/tests_attached_barrier.txt +define+CWS_DIV_BARRIER"
+)
+for build_line in "${attached[@]}"; do
+  read -r build issue_list tests_file build_defines <<<"$build_line"
+  build_defines="$defines +define+CWS_TB_LSU_ATTACHED ${build_defines:-}"
+  dir=$out/attached-$build
+  mkdir -p "$dir/logs" "$dir/data"
+  jobs_file=$dir/jobs.txt
+  : >"$jobs_file"
+  for list in "$issue_list" "$tests_file" formal/cws_sva.f dv/tb/files.f dv/lsu/attach.f; do
+    [[ -f $list ]] || error "$list is missing"
+  done
+  [[ -f $issue_list && -f $rtl_list && -f $tests_file ]] || continue
+  grep -vxF -f "$issue_list" "$rtl_list" >"$dir/unit.f"
+  printf -- '-f %s\n' "$issue_list" "$dir/unit.f" formal/cws_sva.f dv/lsu/attach.f dv/tb/files.f \
+    >"$dir/top.f"
+  tests=()
+  while read -r name seed extra; do
+    [[ -z ${name:-} || $name == \#* ]] && continue
+    if [[ ! $seed =~ ^[0-9]+$ || -n ${extra:-} ]]; then
+      error "$tests_file: line '$name $seed $extra' is not 'NAME SEED'"
+      continue
+    fi
+    tests+=("$name $seed")
+  done <"$tests_file"
+  if ((${#tests[@]} == 0)); then
+    error "$tests_file lists no test"
+    continue
+  fi
+  # Against the stand-in the attached build is only built
+  [[ $stub == 1 ]] && tests=()
+
+  echo "build tb_top with the unit attached, $build build"
+  if $VERILATOR_BUILD -f "$dir/top.f" $build_defines --top-module tb_top --Mdir "$dir/tb_top" \
+    -o tb_top >"$dir/tb_top.build.log" 2>&1; then
+    for test in "${tests[@]}"; do
+      read -r name seed <<<"$test"
+      label=$name-$seed
+      runs+=("attached/$name|$name seed $seed, attached $build build|$dir/logs/$label|$dir/tb_top/tb_top $(fill "$VERILATOR_RUN" "" "" "$seed") +verilator+coverage+file+$dir/data/$label.dat +test=$name +seed=$seed")
+      echo "$label $seed $dir/tb_top/tb_top +test=$name +seed=$seed" >>"$jobs_file"
+    done
+  else
+    error "tb_top with the unit attached, $build build, does not build, see $dir/tb_top.build.log"
+  fi
+done
+
 run_one() {
   local index=$1 name=$2 label=$3 stem=$4 command=$5
   local log=$stem.log verdict status
@@ -116,7 +167,7 @@ run_one() {
     124) verdict="timeout after ${timeout_s}s" ;;
     *) verdict="exit $status" ;;
   esac
-  if [[ $verdict == PASS ]] && ! grep -q "^PASS: $name\$" "$log"; then
+  if [[ $verdict == PASS ]] && ! grep -q "^PASS: ${name#attached/}\$" "$log"; then
     verdict="no PASS line in the log"
   fi
   if [[ $verdict == PASS ]] && grep -qE '(^|] )%(Error|Fatal)' "$log"; then

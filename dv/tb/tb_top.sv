@@ -126,6 +126,14 @@ module tb_top;
       .o_trace           (trace)
   );
 
+  // LSU port model: the real load-store unit in the attached build
+`ifdef CWS_TB_LSU_ATTACHED
+  `include "cws_tb_lsu_attach.svh"
+  typedef cws_lsu_attached_port lsu_port_t;
+`else
+  typedef cws_var_port lsu_port_t;
+`endif
+
   // Environment
   cws_rng        rng;
   cws_ref_model  model;
@@ -133,7 +141,7 @@ module tb_top;
   cws_fixed_port alu_port;
   cws_fixed_port fma_port;
   cws_var_port   sfu_port;
-  cws_var_port   lsu_port;
+  lsu_port_t     lsu_port;
 
   string         test_name;
   int unsigned   seed;

@@ -1,0 +1,3 @@
++incdir+dv/lsu
+dv/lsu/cws_lsu_ref_model.sv
+dv/lsu/cws_lsu_tb_pkg.sv
