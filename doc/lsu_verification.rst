@@ -272,9 +272,9 @@ result is taken, and the final memory check reads the memory side.
 the issue stage's tests that use the port, for the stack and the barrier
 build. A known issue of this build is listed as ``attached/NAME``.
 
-Tests that hold one warp's LSU results or count LSU micro-ops outstanding
-past the unit's table are left out, because the port model's hold and
-latency knobs have no meaning once the unit answers.
+Tests that hold one warp's LSU results, or keep more LSU micro-ops
+outstanding than the unit's table holds, are left out. The latency and
+ready settings of the port model steer the memory side instead.
 
 Running
 -------
@@ -284,8 +284,8 @@ Running
 ``dv/run_tests.sh`` (``VERILATOR_BUILD``, ``VERILATOR_RUN``, ``SIM_TEST``,
 ``BUILD_DIR``, ``JOBS``), and builds and runs the attached build in both
 divergence builds. The first test of each standalone list runs again under
-the simulator. A failing test listed in ``dv/tests/known_issues.txt`` does not
-fail the run. With ``LSU_STUB=1`` the script builds
-against a stand-in that takes micro-ops and answers nothing, runs only
+the simulator. A failing test listed in ``dv/tests/known_issues.txt`` does
+not fail the run. With ``LSU_STUB=1`` the script builds against a stand-in
+that takes micro-ops and answers nothing, runs only
 ``lsu_model_selftest``, builds the attached build without running it, and
 still fails, because the unit was not tested.
