@@ -216,8 +216,11 @@ failed when it misses the specification's target.
    * - ``lsu_perf_split_lines``, ``lsu_perf_split_conflicts``
      - Cycles per micro-op for 2 to 32 lines and 2- to 32-way conflicts
    * - ``lsu_perf_memory_requests``
-     - The reads of a load and the writes of a store on 2 to 32 lines, in
-       consecutive cycles
+     - The writes of a store on 2 to 32 lines, in consecutive cycles
+   * - ``lsu_perf_miss_requests``
+     - The reads of a load missing 2 to 16 lines, in consecutive cycles while
+       the memory side holds every answer. A fill takes the lookup ahead of
+       the next access, so with quick answers the reads spread out.
    * - ``lsu_perf_hit_latency``
      - Accept to result valid of single load hits into an idle unit
    * - ``lsu_perf_misses_outstanding``

@@ -74,35 +74,35 @@ package cws_lsu_ref_model_pkg;
     int          index;
   } line_write_t;
 
-  // One byte that a store in flight changes, for the reset check
+  // One byte that a store changes, kept for the reset check
   typedef struct {
-    word_t      addr;
-    logic [7:0] old_value;
-    logic [7:0] new_value;
+    int unsigned seq;
+    word_t       addr;
+    logic [7:0]  old_value;
+    logic [7:0]  new_value;
   } byte_change_t;
 
   // Accepted micro-op and its expected result
   class cws_lsu_ref_uop;
-    int unsigned                   seq;
-    longint                        accept_cycle;
-    disp_t                         disp;
-    lsu_op_t                       op;
-    word_t                         addr          [NUM_LANES];
-    word_t                         store_data    [NUM_LANES];
-    lanes_t                        access;
-    lanes_t                        faulted;
-    lanes_t                        misaligned;
-    lanes_t                        out_of_range;
-    word_t                         data          [NUM_LANES];
-    lanes_t                        known;
-    bit                            has_error;
-    logic         [NUM_CAUSES-1:0] causes;
-    err_rec_t                      first         [        $];
-    line_t                         lines         [        $];
-    int                            shared_degree;
-    line_write_t                   writes        [        $];
-    lanes_t                        error_lanes;
-    byte_change_t                  changes       [        $];
+    int unsigned                  seq;
+    longint                       accept_cycle;
+    disp_t                        disp;
+    lsu_op_t                      op;
+    word_t                        addr          [NUM_LANES];
+    word_t                        store_data    [NUM_LANES];
+    lanes_t                       access;
+    lanes_t                       faulted;
+    lanes_t                       misaligned;
+    lanes_t                       out_of_range;
+    word_t                        data          [NUM_LANES];
+    lanes_t                       known;
+    bit                           has_error;
+    logic        [NUM_CAUSES-1:0] causes;
+    err_rec_t                     first         [        $];
+    line_t                        lines         [        $];
+    int                           shared_degree;
+    line_write_t                  writes        [        $];
+    lanes_t                       error_lanes;
 
     function bit is_global();
       return op.valid && !op.shared;
@@ -135,6 +135,7 @@ package cws_lsu_ref_model_pkg;
     cws_lsu_mem_faults       faults;
     cws_lsu_ref_uop          inflight         [     $];
     line_write_t             expected_writes  [     $];
+    byte_change_t            changes          [     $];
     int unsigned             seq;
 
     // Counters as the unit should count them
@@ -156,6 +157,7 @@ package cws_lsu_ref_model_pkg;
     function void reset();
       inflight.delete();
       expected_writes.delete();
+      changes.delete();
       smem.delete();
       counters_enabled = 1'b1;
       clear_counters();
@@ -300,10 +302,11 @@ package cws_lsu_ref_model_pkg;
             for (int b = 0; b < LINE_BYTES; b++) begin
               if (w.byte_en[b]) begin
                 byte_change_t c;
+                c.seq = u.seq;
                 c.addr = (word_t'(line) << LINE_OFFSET_W) + word_t'(b);
                 c.old_value = gbyte(c.addr);
                 c.new_value = w.data[8*b+:8];
-                u.changes.push_back(c);
+                changes.push_back(c);
                 gbyte_set(c.addr, c.new_value);
               end
             end
@@ -404,6 +407,7 @@ package cws_lsu_ref_model_pkg;
         if (d.warp == r.warp && d.dst_en == r.dst_en && d.dst == r.dst && d.mask == r.mask) begin
           cws_lsu_ref_uop u = inflight[i];
           inflight.delete(i);
+          trim_changes();
           return u;
         end
       end
@@ -433,14 +437,25 @@ package cws_lsu_ref_model_pkg;
       return inflight.size() > 0;
     endfunction
 
-    // Stores in flight at a reset may or may not have reached memory
+    // Byte changes older than every micro-op in flight are settled
+    function void trim_changes();
+      int unsigned oldest = seq;
+      foreach (inflight[i]) if (inflight[i].seq < oldest) oldest = inflight[i].seq;
+      while (changes.size() > 0 && changes[0].seq < oldest) void'(changes.pop_front());
+    endfunction
+
+    // Values a byte may hold at a reset. The memory side performs writes in
+    // acceptance order and a store completes only once its writes are
+    // acknowledged, so the byte holds its value after some prefix of the
+    // stores that ends at or after the last completed one.
     function void allowed_at_reset(ref logic [7:0] allowed[word_t][$]);
-      foreach (inflight[i]) begin
-        foreach (inflight[i].changes[k]) begin
-          byte_change_t c = inflight[i].changes[k];
-          if (!allowed.exists(c.addr)) allowed[c.addr].push_back(c.old_value);
-          allowed[c.addr].push_back(c.new_value);
-        end
+      foreach (changes[k]) begin
+        byte_change_t c = changes[k];
+        bit completed = 1'b1;
+        foreach (inflight[i]) if (inflight[i].seq == c.seq) completed = 1'b0;
+        if (!allowed.exists(c.addr)) allowed[c.addr].push_back(c.old_value);
+        if (completed) allowed[c.addr].delete();
+        allowed[c.addr].push_back(c.new_value);
       end
     endfunction
   endclass

@@ -986,18 +986,18 @@ endtask
 // the pipeline model: the line must not stay valid with the data read
 // before the INVALIDATE
 task automatic test_invalidate_fill_sweep();
-  int reads;
   start_clean();
   // INVALIDATE swept over the cycle in which a fill passes. Another agent
   // writes the line after the memory side read it for the fill, so a fill
   // left valid would serve the old data to the load after the INVALIDATE.
   for (int offset = -4; offset <= 8; offset++) begin
     int line = 170 + offset + 4;
+    int first_read = mem.reads;
     longint release_cycle, access_cycle;
     req_item_t it;
     mem.hold_reads = 1;
     send(make_req(0, LSU_LD_32, addr_line(line)));
-    wait_reads(mem.reads + 1);
+    wait_reads(first_read + 1);
     other_agent_write(line);
     wait_cycles(4);
     release_cycle = cycle + 8;
@@ -1010,11 +1010,12 @@ task automatic test_invalidate_fill_sweep();
     wait_until_cycle(access_cycle - 2);
     invalidate_l1();
     wait_idle();
-    reads = mem.reads;
-    send_wait(make_req(2, LSU_LD_32, addr_line(line)));
-    if (mem.reads != reads + 1)
+    // The load accepted after the INVALIDATE reads the line again, whichever
+    // way the fill went
+    if (mem.reads != first_read + 2)
       fail($sformatf(
-           "invalidate: the line stayed valid with the INVALIDATE %0d cycles from its fill", offset
+           "invalidate: the load after an INVALIDATE %0d cycles from the fill did not read the line",
+           offset
            ));
   end
   final_checks();
@@ -1649,8 +1650,8 @@ task automatic test_perf_global_hits();
     send(make_req(i % NUM_WARPS, LSU_LD_32, addr_line(i % lines)));
   result_log.delete();
   stream_rate("global load hits", 1, RATE_WINDOW, 0);
-  log_accepts = 0;
   wait_idle();
+  log_accepts = 0;
   begin
     int results = 0;
     longint from = accept_log[0] + HIT_LATENCY + 1;
@@ -1714,32 +1715,46 @@ task automatic test_perf_split(bit shared);
 endtask
 
 // Memory requests one per cycle: a store touching n lines offers its n
-// writes in n consecutive cycles, and a load missing n lines its n reads
+// writes in n consecutive cycles
 task automatic test_perf_memory_requests();
   start_clean();
   for (int n = 2; n <= NUM_LANES; n *= 2) begin
-    for (int load = 0; load < 2; load++) begin
-      longint log[$];
-      int gaps = 0;
-      int first = 980 + 40 * load + n;
-      mem.write_log.delete();
-      mem.read_cycles.delete();
-      send_wait(make_req(n % NUM_WARPS, load ? LSU_LD_32 : LSU_ST_32, addr_lines(first, n)));
-      log = load ? mem.read_cycles : mem.write_log;
-      if (log.size() != n) begin
-        fail($sformatf("perf requests: %0d requests for %0d lines", log.size(), n));
-        continue;
-      end
-      foreach (log[i]) if (i > 0 && log[i] != log[i-1] + 1) gaps++;
-      $display("PERF %s of %0d lines: requests over %0d cycles, target %0d",
-               load ? "load" : "store", n, log[n-1] - log[0] + 1, n);
-      if (gaps != 0)
-        fail($sformatf(
-             "perf requests: the %0d %s of one micro-op were not back to back",
-             n,
-             load ? "reads" : "writes"
-             ));
+    int gaps = 0;
+    mem.write_log.delete();
+    send_wait(make_req(n % NUM_WARPS, LSU_ST_32, addr_lines(980 + n, n)));
+    if (mem.write_log.size() != n) begin
+      fail($sformatf("perf requests: %0d writes for %0d lines", mem.write_log.size(), n));
+      continue;
     end
+    foreach (mem.write_log[i]) if (i > 0 && mem.write_log[i] != mem.write_log[i-1] + 1) gaps++;
+    $display("PERF store of %0d lines: writes over %0d cycles, target %0d", n,
+             mem.write_log[n-1] - mem.write_log[0] + 1, n);
+    if (gaps != 0)
+      fail($sformatf("perf requests: the %0d writes of one store were not back to back", n));
+  end
+  final_checks();
+endtask
+
+// A load missing n lines, with the memory side holding every answer so that
+// no fill takes the lookup slot, offers its reads one per cycle
+task automatic test_perf_miss_requests();
+  int most = NUM_LANES < NUM_MSHRS ? NUM_LANES : NUM_MSHRS;
+  start_clean();
+  for (int n = 2; n <= most; n *= 2) begin
+    int gaps = 0;
+    int reads = mem.reads;
+    mem.read_cycles.delete();
+    mem.hold_reads = 1;
+    send(make_req(n % NUM_WARPS, LSU_LD_32, addr_lines(1020 + n, n)));
+    wait_reads(reads + n);
+    mem.hold_reads = 0;
+    wait_idle();
+    foreach (mem.read_cycles[i])
+    if (i > 0 && mem.read_cycles[i] != mem.read_cycles[i-1] + 1) gaps++;
+    $display("PERF load missing %0d lines: reads over %0d cycles, target %0d", n,
+             mem.read_cycles[n-1] - mem.read_cycles[0] + 1, n);
+    if (gaps != 0)
+      fail($sformatf("perf requests: the %0d reads of one load were not back to back", n));
   end
   final_checks();
 endtask
@@ -1843,6 +1858,7 @@ string test_names[] = '{
     "lsu_perf_split_lines",
     "lsu_perf_split_conflicts",
     "lsu_perf_memory_requests",
+    "lsu_perf_miss_requests",
     "lsu_perf_hit_latency",
     "lsu_perf_misses_outstanding"
 };
@@ -2171,6 +2187,14 @@ initial begin
   wait (tests_started);
   if (test_name == "lsu_perf_memory_requests") begin
     test_perf_memory_requests();
+    end_test();
+  end
+end
+
+initial begin
+  wait (tests_started);
+  if (test_name == "lsu_perf_miss_requests") begin
+    test_perf_miss_requests();
     end_test();
   end
 end

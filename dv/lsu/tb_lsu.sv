@@ -616,9 +616,16 @@ module tb_lsu;
       logic [7:0] seen = mem.mem_byte(a);
       bit ok = 1'b0;
       foreach (values[i]) if (values[i] === seen) ok = 1'b1;
-      if (!ok)
-        fail($sformatf("reset: memory byte %08h holds %02h, which no store in flight wrote", a, seen
+      if (!ok) begin
+        string list = "";
+        foreach (values[i]) list = {list, $sformatf(" %02h", values[i])};
+        fail($sformatf(
+             "reset: memory byte %08h holds %02h, which no store in flight wrote (allowed%s)",
+             a,
+             seen,
+             list
              ));
+      end
       model.gbyte_set(a, seen);
     end
   endfunction
