@@ -402,7 +402,8 @@ endtask
 
 // Fully coalesced loads and stores, with the exact hit and miss counts
 task automatic test_coalesced();
-  int lines = 8;
+  // Lines that all fit in the L1 together
+  int lines = L1_SETS * L1_WAYS < 8 ? L1_SETS * L1_WAYS : 8;
   start_clean();
   for (int i = 0; i < lines; i++) send_wait(make_req(i % NUM_WARPS, LSU_LD_32, addr_line(i)));
   for (int i = 0; i < lines; i++) send_wait(make_req(i % NUM_WARPS, LSU_LD_32, addr_line(i)));
@@ -1329,7 +1330,9 @@ task automatic test_response_independence();
   wait_reads(reads + count);
   result_hold = 1;
   mem.stall_until = cycle + 400;
-  for (int i = 0; i < count; i++) send(make_req(i, LSU_ST_32, addr_line(430 + i)));
+  // Each store has more lines than the memory request queue holds
+  for (int i = 0; i < count; i++)
+    send(make_req(i, LSU_ST_32, addr_lines(430 + i * (MEMQ_ENTRIES + 1), MEMQ_ENTRIES + 1)));
   wait_cycles(20);
   mem.hold_reads = 0;
   wait_cycles(100);
