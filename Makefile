@@ -22,10 +22,18 @@ LABEL_layout_macros := layout size with the ASAP7 macros
 LINT_SIZES := full layout proof
 ELAB_SIZES := full full_macros layout_macros
 
-# The two divergence builds. slang takes an enum parameter only by its name.
+# The two divergence builds of the issue stage, and the load-store unit,
+# which builds alone. slang takes an enum parameter only by its name.
 DIV_BUILDS := stack barrier
+BUILDS := $(DIV_BUILDS) lsu
 FILES_stack := rtl/cws_stack.f
 FILES_barrier := rtl/cws_barrier.f
+FILES_lsu := rtl/cws_lsu.f
+TOP_stack := $(TOP)
+TOP_barrier := $(TOP)
+TOP_lsu := cws_lsu
+PARAM_lsu :=
+PARAM_SLANG_lsu :=
 PARAM_stack :=
 PARAM_barrier := -GDIVERGENCE=1
 PARAM_SLANG_stack :=
@@ -37,6 +45,7 @@ define VERILATOR_WAIVERS
 `verilator_config
 // The package serves both builds and every size, so each build leaves some of its constants unused.
 lint_off -rule UNUSEDPARAM -file "*rtl/cws_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/lsu/cws_lsu_pkg.sv"
 endef
 export VERILATOR_WAIVERS
 WAIVER_FILE := $(BUILD)/lint/waivers.vlt
@@ -45,8 +54,8 @@ SLANG_WAIVERS := -Wno-useless-cast
 # A unique case keeps its default arm, so unused encodings still give known outputs in synthesis.
 SLANG_WAIVERS += -Wno-case-redundant-default
 
-verilator_lint = $(VERILATOR) $(VERILATOR_LINT_FLAGS) $(WAIVER_FILE) $(1) $(addprefix -f ,$(2)) --top-module $(TOP)
-slang_lint = $(SLANG) $(SLANG_FLAGS) $(SLANG_WAIVERS) -q $(1) $(addprefix -f ,$(2)) --top $(TOP)
+verilator_lint = $(VERILATOR) $(VERILATOR_LINT_FLAGS) $(WAIVER_FILE) $(1) $(addprefix -f ,$(2)) --top-module $(3)
+slang_lint = $(SLANG) $(SLANG_FLAGS) $(SLANG_WAIVERS) -q $(1) $(addprefix -f ,$(2)) --top $(3)
 
 # Fails with a clear message when a command is not installed
 need = @for tool in $(1); do \
@@ -82,26 +91,41 @@ lint:
 	@mkdir -p $(BUILD)/lint
 	@printf '%s\n' "$$VERILATOR_WAIVERS" >$(WAIVER_FILE)
 	@status=0; \
-	$(foreach build,$(DIV_BUILDS),$(foreach size,$(LINT_SIZES), \
+	$(foreach build,$(BUILDS),$(foreach size,$(LINT_SIZES), \
 	  echo "lint: $(build) build, $(LABEL_$(size))"; \
-	  $(call verilator_lint,$(DEFINES_$(size)) $(PARAM_$(build)),$(FILES_$(build))) || status=1; \
-	  $(call slang_lint,$(DEFINES_$(size)) $(PARAM_SLANG_$(build)),$(FILES_$(build))) || status=1;)) \
+	  $(call verilator_lint,$(DEFINES_$(size)) $(PARAM_$(build)),$(FILES_$(build)),$(TOP_$(build))) || status=1; \
+	  $(call slang_lint,$(DEFINES_$(size)) $(PARAM_SLANG_$(build)),$(FILES_$(build)),$(TOP_$(build))) || status=1;)) \
 	if [ $$status -ne 0 ]; then echo "lint: FAILED"; exit 1; fi; \
 	echo "lint: passed"
 
 elab:
 	$(call need,$(TOOLS_ELAB))
 	@status=0; \
-	$(foreach build,$(DIV_BUILDS),$(foreach size,$(ELAB_SIZES), \
+	$(foreach build,$(BUILDS),$(foreach size,$(ELAB_SIZES), \
 	  echo "elab: $(build) build, $(LABEL_$(size))"; \
-	  $(call SYNTH_LINT,$(TOP),$(call files_of,$(build),$(size)),$(DEFINES_$(size)) $(PARAM_$(build))) || status=1;)) \
+	  $(call SYNTH_LINT,$(TOP_$(build)),$(call files_of,$(build),$(size)),$(DEFINES_$(size)) $(PARAM_$(build))) || status=1;)) \
 	if [ $$status -ne 0 ]; then echo "elab: FAILED"; exit 1; fi; \
 	echo "elab: passed"
 
+# Both runners end with a line "N passed, N failed", and the last line adds
+# them up.
+TEST_RUNNERS := dv/run_tests.sh dv/lsu/run_tests.sh
+
 test:
 	$(call need,$(TOOLS_TEST))
-	@BUILD_DIR=$(BUILD)/test JOBS=$(NPROC) \
-	  VERILATOR_BUILD='$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(COVERAGE_FLAGS) -j $(NPROC)' \
-	  VERILATOR_RUN='$(call VERILATOR_RUN,{seed})' \
-	  SIM_TEST='$(call SIM_TEST,{files},{top},{seed})' \
-	  dv/run_tests.sh
+	@mkdir -p $(BUILD)/test
+	@status=0; passed=0; failed=0; \
+	for runner in $(TEST_RUNNERS); do \
+	  summary=$(BUILD)/test/$$(basename $$(dirname $$runner))_summary.txt; \
+	  BUILD_DIR=$(BUILD)/test JOBS=$(NPROC) \
+	    VERILATOR_BUILD='$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(COVERAGE_FLAGS) -j $(NPROC)' \
+	    VERILATOR_RUN='$(call VERILATOR_RUN,{seed})' \
+	    SIM_TEST='$(call SIM_TEST,{files},{top},{seed})' \
+	    $$runner >$$summary 2>&1 || status=1; \
+	  cat $$summary; \
+	  counts=$$(sed -n 's/^\(.*: \)\{0,1\}\([0-9]*\) passed, \([0-9]*\) failed$$/\2 \3/p' $$summary | tail -n 1); \
+	  if [ -z "$$counts" ]; then echo "test: $$runner printed no count"; status=1; continue; fi; \
+	  set -- $$counts; passed=$$((passed + $$1)); failed=$$((failed + $$2)); \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	exit $$status
