@@ -37,7 +37,6 @@ module cws_lsu_shared
     logic [PMT_W-1:0]                          entry;
     logic                                      last;
     logic [NUM_LANES-1:0]                      lanes;
-    logic [SHARED_BANKS-1:0]                   read;
     logic [SHARED_BANKS-1:0][SHARED_ROW_W-1:0] row;
     logic [SHARED_BANKS-1:0][WORD_BYTES-1:0]   byte_en;
     logic [SHARED_BANKS-1:0][DATA_W-1:0]       data;
@@ -254,7 +253,6 @@ module cws_lsu_shared
     a4_nxt.entry = a3_r.entry;
     a4_nxt.last = a3_r.last;
     a4_nxt.lanes = a3_r.lanes;
-    a4_nxt.read = a3_r.bank_en & ~a3_write;
     a4_nxt.row = a3_r.row;
     a4_nxt.byte_en = a3_r.byte_en;
     a4_nxt.data = a3_r.data;
@@ -376,9 +374,18 @@ module cws_lsu_shared
   assert property (@(posedge i_clk) disable iff (!i_rst_n) hold |=> !a3_valid_r)
   else $error("cws_lsu_shared: access entered A3 while the write-back register writes");
 
+  // Banks read by the access in A4, kept for the merge check only
+  logic [SHARED_BANKS-1:0] check_read_r;
+
+  always_ff @(posedge i_clk) begin
+    if (a3_valid_r) begin
+      check_read_r <= a3_r.bank_en & ~a3_write;
+    end
+  end
+
   a_merge_is_store :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      hold |-> (a4_valid_r && ((a4_merge_r & ~a4_r.read) == '0)))
+      hold |-> (a4_valid_r && ((a4_merge_r & ~check_read_r) == '0)))
   else $error("cws_lsu_shared: merge without a read of its bank");
 `endif
 
