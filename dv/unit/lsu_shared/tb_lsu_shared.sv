@@ -250,7 +250,7 @@ module tb_lsu_shared;
 
   // Scenario coverage from the unit's own state
   function automatic void sample_coverage();
-    if (dut.a4_valid_r && ((dut.forward & dut.a4_r.read & ~dut.a4_merge_r) != '0)) begin
+    if (dut.a4_valid_r && ((dut.forward & dut.check_read_r & ~dut.a4_merge_r) != '0)) begin
       cover_forward_load++;
     end
     if ((dut.forward & dut.a4_merge_r) != '0) begin
