@@ -1592,7 +1592,8 @@ localparam bit DIVERGENCE_PROBE = 1'b0;
 
 // Issue rate of divergent code on 16 warps; no target
 task automatic test_perf_divergent();
-  longint issued, warp_issued[NUM_WARPS], fewest, most;
+  longint issued, warp_issued[NUM_WARPS];
+  string counts = "";
   start_clean();
   for (int w = 0; w < NUM_WARPS; w++) launch(w, divergent_kernel(w, DIVERGENT_ROUNDS));
   wait_cycles(50);
@@ -1602,17 +1603,14 @@ task automatic test_perf_divergent();
   wait_cycles(DIVERGENT_WINDOW);
   divergence_window = 1'b0;
   issued = trace_count - issued;
-  fewest = DIVERGENT_WINDOW;
-  most = 0;
   for (int w = 0; w < NUM_WARPS; w++) begin
     warp_issued[w] = trace_count_warp[w] - warp_issued[w];
-    if (warp_issued[w] < fewest) fewest = warp_issued[w];
-    if (warp_issued[w] > most) most = warp_issued[w];
+    counts = {counts, $sformatf(" %0d", warp_issued[w])};
     if (model.warps[w].state != MW_ACTIVE && model.warps[w].state != MW_WAITING)
       fail($sformatf("performance: warp %0d finished before the window ended", w));
   end
-  $display("INFO divergent: %0d to %0d micro-ops issued per warp in the window", fewest, most);
-  $display("INFO divergent: issued per warp %p", warp_issued);
+  $display("INFO divergent: micro-ops issued in the window by warps 0 to %0d:%s", NUM_WARPS - 1,
+           counts);
   $display("PERF divergent_issue_rate %0.3f (no target)", real'(issued) / real'(DIVERGENT_WINDOW));
   if (BUILD == DIV_BARRIER) begin
     if (!DIVERGENCE_PROBE || divergence_cycles != DIVERGENT_WINDOW)
