@@ -1,9 +1,10 @@
 Cuyuni-WS verification
 ======================
 
-The top-level testbench drives the issue stage through its ports only. A
-front-end model fills each warp's micro-ops, four port models play the
-execution units over one memory, an APB4 driver launches warps and reads the
+The top-level testbench drives the issue stage through its ports. The only
+internal signals it reads are one handshake, for two figures of
+``perf_divergent`` that have no target. A front-end model fills each warp's
+micro-ops, four port models play the execution units over one memory, an APB4 driver launches warps and reads the
 registers, and every transaction that leaves the block is checked against a
 transaction-level SIMT reference model. The model and the tests are written
 from the Cuyuni-WS interface specification, without reference to the RTL.
@@ -470,6 +471,42 @@ Where a test needs another program in the barrier build, the table says so.
      - Issue rate of alternating ALU and FMA work over 5,000 cycles, reported
        without a target.
      - 15
+   * - ``perf_divergent``
+     - Issue rate of divergent code on 16 warps over 20,000 cycles, reported
+       without a target. Each warp runs five rounds of a loop whose lanes
+       leave after 4 to 19 iterations, with two short if/else regions in its
+       body, and the model checks every micro-op as usual. No warp may finish
+       inside the window. The barrier build also reports the fraction of
+       cycles in which the divergence unit is busy (``ctrl_ready`` of
+       ``cws_top`` low) and the fraction in which a control micro-op waits
+       for it (``ctrl_valid`` high and ``ctrl_ready`` low). This handshake
+       between dispatch and the divergence unit is the only internal signal
+       that the testbench reads. A gate-level netlist has no such names, so
+       gate-level runs leave the probe out and the test then fails in the
+       barrier build.
+     -
+   * - ``sfu_lsu_outstanding_limit``
+     - Warp 0 has 64 SFU micro-ops and warp 1 64 LSU micro-ops without a
+       destination, behind units that take them and return none of theirs,
+       while warps 2 and 3 work through both units. Each held warp must
+       offer exactly 63 and issue neither its 64th nor the EXIT behind it.
+       One result taken in cycle T must then let the 64th issue in T + 3
+       and be offered in T + 6.
+     -
+   * - ``lsu_limit_held_at_issue``
+     - Warp 0 has 87 LSU micro-ops without a destination, with an ALU
+       micro-op behind every fourth one, behind an LSU that takes them and
+       returns none of them, while warps 1 to 15 run ALU work under loose
+       round-robin. For 2,000
+       cycles from the cycle after its 63rd is offered, warp 0 must have no
+       micro-op in a collector (issued and not yet offered on a port) and
+       must not issue its 64th, no cycle may count as cause 4, and every
+       other warp must issue. Once the others have finished, every cycle
+       must count as cause 3. One completion taken in cycle T must let the
+       64th issue in T + 3 and be offered in T + 6, with one cause 5 cycle,
+       and the ALU micro-op behind it issues before the next LSU micro-op
+       waits again.
+     -
    * - ``barrier_election_lock_holder``
      - Threads 0 and 31 spin on a flag at one pc, threads 1 and 30 at
        another, and thread 15 holds the flag in a loop of 160 slots at a
@@ -719,6 +756,9 @@ The whole list was run with both simulators on the same tree, at the seeds in
    * - Mixed ALU and FMA issue rate
      - 0.898
      - none
+   * - Divergent-code issue rate, 16 warps
+     - 0.990
+     - none
 
 Besides the listed seeds, ``random`` passed on seeds 1, 2, 4 to 7 and 10 to
 40, and ``random_long`` on seeds 3, 8 and 41 to 43, under Verilator only.
@@ -747,7 +787,8 @@ The barrier build's list was run under Verilator only, at the seeds in
 ``dv/tests/tests_barrier.txt``, and every test passed. The figures were an ALU issue rate of 1.000, an FMA issue rate of
 0.993, 3 cycles for every one of 1,816 dispatches, a longest round-robin gap
 of 16 issue cycles, 26 cycles from a load result to its first use under the
-ALU stream (3 in the stack build) and a mixed rate of 0.938.
+ALU stream (3 in the stack build), a mixed rate of 0.938 and a divergent-code
+rate of 0.642.
 Besides the listed seeds, ``random`` passed on seeds 1 to 10 and 12 to 21,
 and ``random_long`` on seeds 3, 8, 41 and 42. In
 ``barrier_election_lock_holder`` at most 3 spinning groups ran between two
@@ -759,7 +800,25 @@ The tests ``stall_pipeline_exact``, ``two_faults_one_cycle`` and
 ``sfu_lsu_outstanding_limit`` and the unit testbench ``tb_apb_regs`` cover a
 deterministic cause 5 phase, two faults raised in one cycle, the outstanding
 limits and, at an 8-bit counter width, FAULT_COUNT saturation and counter
-wrap. The barrier build's top-level list has been run under the simulator
+wrap. In every cycle of the two limit tests, each warp's SFU and LSU
+micro-ops issued, and its dispatches offered, less its results taken, must
+be at most 63.
+
+``perf_divergent`` and ``lsu_limit_held_at_issue`` were added, and
+``sfu_lsu_outstanding_limit`` rewritten, when the outstanding limit moved to
+issue. Both lists were then run under Verilator at their seeds and every test
+passed. The three tests also passed at seeds 2 to 4 in both builds, and at
+seed 1 under the simulator. In ``perf_divergent`` the barrier build's
+divergence unit was busy in 76.4% of the window's cycles and a control
+micro-op waited for it in 76.1%, so on this kernel the unit sets the barrier
+build's rate. Greedy-then-oldest gives the youngest warps few turns. In the
+window the stack build's warps issued from 2,050 micro-ops (warp 0) down to
+none (warps 14 and 15), and the barrier build's from 1,126 down to none
+(warp 15). In ``lsu_limit_held_at_issue`` no cycle of the 2,000-cycle hold
+was charged to cause 4, and in both builds the 64th LSU micro-op issued 3
+cycles and was offered 6 cycles after the completion that freed it. Under the
+simulator a long test such as ``perf_alu`` or ``perf_divergent`` takes about
+12 GB of memory. The barrier build's top-level list has been run under the simulator
 only for its first test.
 
 Formal proofs

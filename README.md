@@ -123,6 +123,8 @@ the first is the stack build and the second the barrier build.
 | Issue to dispatch with no conflict | 3 cycles | 3 cycles for every one of 1,816 dispatches, in both builds | `make test` (`perf_latency`) |
 | Per-warp issue counts and active masks on divergent kernels against the model | exact match | exact in every test of both builds | `make test` |
 | Issue rate, mixed ALU and FMA work | none | 0.898 and 0.938 | `make test` (`perf_mixed_alu_fma`) |
+| Issue rate, divergent code (a short if/else every few micro-ops, a loop with varying trip counts), 16 warps, 20,000 cycles | none | 0.990 and 0.642 | `make test` (`perf_divergent`) |
+| Barrier build, same kernel: cycles in which the divergence unit is busy, and in which a control micro-op of another warp waits for it | none | 76.4% and 76.1% | `make test` (`perf_divergent`) |
 | Line and branch coverage of the RTL, per build | 90% each | stack 99.6% of lines and 99.7% of branches, barrier 100.0% of both | `make coverage` |
 | Formal proofs at the proof size | all pass | 15 of 15 (11 by induction, 3 bounded, 1 cover) | `make formal` |
 | Mutants, of 36 | each caught or proved equivalent, at most two waived | 34 caught, 2 waived as equivalent | `make mutants` |
@@ -171,5 +173,14 @@ included.
   lock, while the other members spin on it, livelocks the warp with no fault,
   and two groups inside one region after a lock hand-off fault with
   `FAULT_BARRIER_CLASH`. Both are software rules of the specification.
-- A warp held at its SFU or LSU outstanding limit can still issue into free
-  collectors and fill them.
+- Barrier build: on divergent code the divergence unit is busy in about
+  three cycles of four, with a control micro-op of another warp waiting, so
+  `perf_divergent` issues at 0.642 against 0.990 in the stack build.
+- Greedy-then-oldest can leave the youngest warps without a turn for a long
+  time. In `perf_divergent` warps 14 and 15 of the stack build and warp 15 of
+  the barrier build issued nothing in the 20,000 measured cycles. Loose
+  round-robin bounds the wait.
+- Micro-ops for an SFU or LSU that keeps its ready low still wait in
+  collectors and can fill all eight, as the specification allows. The
+  outstanding limit holds a warp at issue only once 63 of its micro-ops of
+  that unit are in the block.
