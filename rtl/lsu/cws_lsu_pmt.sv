@@ -88,6 +88,12 @@ module cws_lsu_pmt
   logic        [  PMT_ENTRIES-1:0]                                   error_r;
   lsu_fault_t  [  PMT_ENTRIES-1:0]                                   record_r;
 
+  // Lane fault, one cycle after A1
+  logic                                                              fault_valid_r;
+  logic        [        PMT_W-1:0]                                   fault_entry_r;
+  logic                                                              fault_seen_r;
+  lsu_fault_t                                                        fault_r;
+
   // Allocation
   logic        [  PMT_ENTRIES-1:0]                                   free_first;
 
@@ -240,20 +246,16 @@ module cws_lsu_pmt
           end
           if (i_init_valid && (i_init.entry == PMT_W'(e))) begin
             pending_r[e] <= header_r[e].op.store ? '0 : i_init.pending;
-            error_r[e]   <= i_init.fault_valid;
-          end else begin
-            if (i_line_valid && (i_line.entry == PMT_W'(e))) begin
-              pending_r[e] <= pending_r[e] & ~i_line.lanes;
-              if (i_line.error) begin
-                error_r[e] <= 1'b1;
-              end
-            end
-            if (i_shared_valid && (i_shared.entry == PMT_W'(e))) begin
-              pending_r[e] <= pending_r[e] & ~i_shared.lanes;
-            end
-            if (ack_here && i_ack_error) begin
-              error_r[e] <= 1'b1;
-            end
+          end else if (i_line_valid && (i_line.entry == PMT_W'(e))) begin
+            pending_r[e] <= pending_r[e] & ~i_line.lanes;
+          end else if (i_shared_valid && (i_shared.entry == PMT_W'(e))) begin
+            pending_r[e] <= pending_r[e] & ~i_shared.lanes;
+          end
+          if (fault_valid_r && (fault_entry_r == PMT_W'(e))) begin
+            error_r[e] <= fault_seen_r;
+          end else if ((i_line_valid && i_line.error && (i_line.entry == PMT_W'(e)))
+              || (ack_here && i_ack_error)) begin
+            error_r[e] <= 1'b1;
           end
           acks_r[e] <= acks_r[e] + ACK_W'(pass_here) - ACK_W'(ack_here);
           if ((i_global_done_valid && (i_global_done_entry == PMT_W'(e)))
@@ -273,6 +275,26 @@ module cws_lsu_pmt
     end
   end
 
+  // Lane fault of A1
+  // The fault is written one cycle after the rest of the lane record, which
+  // takes A1's address checks off the path into the table. No access of the
+  // micro-op reaches A3 or A5 before it lands.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fault_valid_r <= 1'b0;
+    end else begin
+      fault_valid_r <= i_init_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_init_valid) begin
+      fault_entry_r <= i_init.entry;
+      fault_seen_r  <= i_init.fault_valid;
+      fault_r       <= i_init.fault;
+    end
+  end
+
   // Error record
   // The first error of the micro-op wins. A lane fault comes at A1, ahead of
   // any access. A store's first write leaves its lowest lane and line here
@@ -280,8 +302,8 @@ module cws_lsu_pmt
   // does not say which line failed.
   always_ff @(posedge i_clk) begin
     for (int e = 0; e < PMT_ENTRIES; e++) begin
-      if (i_init_valid && (i_init.entry == PMT_W'(e))) begin
-        record_r[e] <= i_init.fault;
+      if (fault_valid_r && (fault_entry_r == PMT_W'(e))) begin
+        record_r[e] <= fault_r;
       end else if (!error_r[e]) begin
         if (i_line_valid && i_line.error && (i_line.entry == PMT_W'(e))) begin
           record_r[e].cause <= LSU_ERR_MEM_READ;
