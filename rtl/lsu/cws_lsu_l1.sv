@@ -46,7 +46,6 @@ module cws_lsu_l1
     output logic                             o_event_mem_stall
 );
 
-  localparam int SET_BITS = $clog2(L1_SETS);
   localparam int PLRU_W = L1_WAYS - 1;
   localparam int COUNT_W = $clog2(MSHR_TARGETS + 1);
   localparam int FILL_PTR_W = (FILL_ENTRIES > 1) ? $clog2(FILL_ENTRIES) : 1;
@@ -120,7 +119,7 @@ module cws_lsu_l1
   logic                                                             fill_last;
   logic                                                             fill_install;
   logic             [ LINE_ADDR_W-1:0]                              lookup_line;
-  logic             [    SET_BITS-1:0]                              lookup_set;
+  logic             [       SET_W-1:0]                              lookup_set;
   logic             [       TAG_W-1:0]                              lookup_tag;
   logic             [     L1_WAYS-1:0]                              way_match;
   logic             [       WAY_W-1:0]                              match_way;
@@ -175,8 +174,8 @@ module cws_lsu_l1
   assign fill_first  = (fill_sent_r == '0);
   assign fill_last   = (COUNT_W'(fill_sent_r) + COUNT_W'(1) == mshr_count_r[fill_mshr]);
   assign lookup_line = fill_active ? fill_line_r[fill_head_r] : i_access.line;
-  assign lookup_set  = lookup_line[SET_BITS-1:0];
-  assign lookup_tag  = lookup_line[LINE_ADDR_W-1:SET_BITS];
+  assign lookup_set  = lookup_line[SET_W-1:0];
+  assign lookup_tag  = lookup_line[LINE_ADDR_W-1:SET_W];
 
   always_comb begin
     match_way = '0;
