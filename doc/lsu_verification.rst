@@ -275,9 +275,12 @@ result is taken, and the final memory check reads the memory side.
 the issue stage's tests that use the port, for the stack and the barrier
 build. A known issue of this build is listed as ``attached/NAME``.
 
-Tests that hold one warp's LSU results, or keep more LSU micro-ops
-outstanding than the unit's table holds, are left out. The latency and
-ready settings of the port model steer the memory side instead.
+The port model's ready settings hold back a dispatch by gating the issue
+stage's valid toward the unit and the ready toward the issue stage in the
+same cycle, and its latency settings steer the memory side. Tests that hold
+one warp's LSU results, or keep more LSU micro-ops outstanding than the
+unit's table holds, are left out, because the unit cannot be made to do
+either.
 
 Running
 -------

@@ -7,6 +7,9 @@
 disp_t                                    lsu_unit_req;
 operands_t                                lsu_unit_operands;
 logic                                     lsu_unit_ready;
+// Dispatch backpressure of the port model, applied to the valid and the
+// ready alike so that the issue stage and the unit see the same transfer
+logic                                     lsu_gate;
 logic                                     lsu_unit_result_valid;
 vres_t                                    lsu_unit_result;
 row_data_t                                lsu_unit_result_data;
@@ -43,7 +46,7 @@ end
 `CWS_LSU_ATTACHED_UNIT u_lsu (
     .i_clk           (clk),
     .i_rst_n         (rst_n),
-    .i_req_valid     (lsu_valid),
+    .i_req_valid     (lsu_valid && lsu_gate),
     .o_req_ready     (lsu_unit_ready),
     .i_req           (lsu_unit_req),
     .i_req_operands  (lsu_unit_operands),
@@ -103,7 +106,12 @@ class cws_lsu_attached_port extends cws_var_port;
     side = new(seed ^ 64'h5A5A);
   endfunction
 
-  function void sample (bit ready, bit result_valid, vres_t result, row_data_t data);
+  // The gate is drawn just after the rising edge for the cycle that
+  // follows, so the port and the unit's valid use the same value
+  bit gate_next;
+
+  function void sample (longint cycle, bit ready, bit result_valid, vres_t result, row_data_t data);
+    gate_next = cycle >= stall_until && rng.percent(ready_pct);
     unit_ready = ready;
     unit_result_valid = result_valid;
     unit_result = result;
@@ -133,8 +141,7 @@ class cws_lsu_attached_port extends cws_var_port;
   function void tick(longint cycle);
     side.lat_min = lat_min;
     side.lat_max = lat_max;
-    side.req_ready_pct = ready_pct;
-    drive_ready = unit_ready;
+    drive_ready = unit_ready && gate_next;
     drive_result_valid = unit_result_valid;
     drive_result = unit_result;
     drive_data = unit_data;
@@ -195,7 +202,7 @@ endclass
 always @(posedge clk) begin
   #1;
   if (tb_top.env_ready)
-    tb_top.lsu_port.sample(lsu_unit_ready, lsu_unit_result_valid, lsu_unit_result,
+    tb_top.lsu_port.sample(tb_top.cycle, lsu_unit_ready, lsu_unit_result_valid, lsu_unit_result,
                            lsu_unit_result_data);
 end
 
@@ -215,11 +222,13 @@ always @(negedge clk) begin
   if (tb_top.env_ready) begin
     if (!rst_n) begin
       tb_top.lsu_port.side.reset();
+      lsu_gate <= 1'b0;
       lsu_mem_req_ready <= 1'b0;
       lsu_mem_resp_valid <= 1'b0;
       lsu_mem_resp <= '0;
     end else begin
       tb_top.lsu_port.side.tick(tb_top.cycle);
+      lsu_gate <= tb_top.lsu_port.gate_next;
       lsu_mem_req_ready <= tb_top.lsu_port.side.drive_req_ready;
       lsu_mem_resp_valid <= tb_top.lsu_port.side.drive_resp_valid;
       lsu_mem_resp <= tb_top.lsu_port.side.drive_resp;
