@@ -380,16 +380,20 @@ module cws_lsu_l1
     end
   end
 
-  // Line and targets are written at allocation and merge only.
+  // Line and targets
+  // These are written for any access in A3 before its outcome is known, so
+  // the tag compare stays off their enables. The free MSHR's line and first
+  // target, and the slot after a live MSHR's last target, are read only
+  // once an allocation or a merge counts them.
   always_ff @(posedge i_clk) begin
     for (int m = 0; m < NUM_MSHRS; m++) begin
-      if (allocate && (free_mshr == MSHR_W'(m))) begin
+      if (access_seen && mshr_free_first[m]) begin
         mshr_line_r[m] <= i_access.line;
         mshr_target_r[m][0].entry <= i_access.entry;
         mshr_target_r[m][0].lanes <= i_access.lanes;
       end
       for (int t = 0; t < MSHR_TARGETS; t++) begin
-        if (merge && mshr_open[m] && (mshr_count_r[m] == COUNT_W'(t))) begin
+        if (access_seen && mshr_match[m] && (mshr_count_r[m] == COUNT_W'(t))) begin
           mshr_target_r[m][t].entry <= i_access.entry;
           mshr_target_r[m][t].lanes <= i_access.lanes;
         end
