@@ -8,6 +8,17 @@ one warp micro-op per cycle and dispatches it with 32 lanes of operands to the
 ALU, FMA, SFU and LSU ports. The target is 400 MHz on ASAP7. The front end,
 the execution units and memory sit outside the block.
 
+The ID register reads `0x43575310`, release 1.0 of the issue stage. The
+release's layout, equivalence and gate-level runs have not been repeated on
+this tree yet (see Known issues).
+
+The repository also holds the first companion block, the load-store unit
+`cws_lsu`. It takes the issue stage's LSU port, coalesces global accesses
+into 128-byte line requests against a 32 KB four-way L1 with 16 MSHRs,
+serves shared memory from `NUM_LANES` banks with conflict replay, and returns
+one result per micro-op on the issue stage's LSU result port. It builds and
+runs alone from `rtl/cws_lsu.f`.
+
 ```
    front end <-------------------------------------+ events
        |                                           |
@@ -51,9 +62,18 @@ the execution units and memory sit outside the block.
 | Stack build: 8-deep reconvergence stack per warp, precise faults | Working |
 | Barrier build: 16 convergence barriers per warp, a pc per thread, one thread group at a time, rotation after 64 issue slots | Working |
 | APB4 registers for policy, launch, fault status and stall counters | Working |
+| SFU and LSU outstanding limit of 63 micro-ops per warp, held at issue | Working |
+| Load-store unit: accept path with PMT allocation, per-lane address add and checks (`cws_lsu_agu`) | Working |
+| Load-store unit: global split, one line access per cycle (`cws_lsu_coalesce`) | Working |
+| Load-store unit: shared memory, per-bank word pick with broadcast, conflict replay, sub-word read-modify-write (`cws_lsu_shared`) | Working |
+| Load-store unit: L1 with tags, pseudo-LRU, 16 MSHRs of 4 targets, fill buffer, write-through stores (`cws_lsu_l1`) | Working |
+| Load-store unit: memory request queue and response decode (`cws_lsu_memq`) | Working |
+| Load-store unit: pending micro-op table, completion FIFO, result port and error event (`cws_lsu_pmt`) | Working |
+| Load-store unit: APB4 registers for configuration, invalidate, errors and counters (`cws_lsu_apb_regs`) | Working |
 
 "Working" means that the feature is exercised by the unit and top-level
-tests of `make test`, which all pass. The ports and registers are specified in
+tests of `make test`, which pass except for the tests listed in
+`dv/tests/known_issues.txt`. The ports and registers are specified in
 the Cuyuni-WS interface specification, and the units in the Cuyuni-WS
 microarchitecture. Both sit in `doc/` with the design review and the
 verification plan.
@@ -69,9 +89,9 @@ targets and reports every failure before it stops:
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on both builds at the full, layout and proof sizes. Every waiver is in the `Makefile` with its reason. |
-| `make elab` | Synthesis reads both builds at the full size, with and without the ASAP7 macros, and at the layout size, and refuses latches, combinational loops and undriven or multiply driven nets. |
-| `make test` | Builds the unit testbenches and the top-level testbench of each build once, with coverage counting, runs every test of `dv/tests/tests.txt` (stack build) and `dv/tests/tests_barrier.txt` (barrier build), runs a short subset again under the simulator, and prints `N passed, N failed`. |
+| `make lint` | Verilator `-Wall` and slang on both builds and the load-store unit at the full, layout and proof sizes. Every waiver is in the `Makefile` with its reason. |
+| `make elab` | Synthesis reads both builds and the load-store unit at the full size, with and without the ASAP7 macros, and at the layout size, and refuses latches, combinational loops and undriven or multiply driven nets. |
+| `make test` | Builds the unit testbenches and the top-level testbench of each build once, with coverage counting, runs every test of `dv/tests/tests.txt` (stack build) and `dv/tests/tests_barrier.txt` (barrier build), runs a short subset again under the simulator. It then builds the load-store unit's standalone testbench at the full and proof sizes and the issue stage's testbench with the load-store unit on its LSU port (both builds), runs `dv/lsu/tests*.txt`, and prints `N passed, N failed` over everything. |
 | `make formal` | SymbiYosys proofs at the proof size, each by induction or to a stated depth. |
 | `make mutants` | Runs the planted one-line RTL faults of `mutants/mutants.tsv` (deliberate test bugs, applied to copies only) against their tests. |
 | `make coverage` | Line and branch coverage of each build's RTL from the data that `make test` leaves, with the exclusions of `coverage/exclusions*.txt`, and the test plan's cover points. It runs `make test` first when there is no data. |
@@ -94,15 +114,21 @@ full size, selected by the define `CWS_SIZE_LAYOUT`, and lays out each build
 whole from one configuration and one SDC. The formal proofs run at
 4 warps, 4 lanes, 2 banks and 2 collectors (`CWS_SIZE_PROOF`).
 
+`make model` checks the load-store unit's miss-handling protocol with two
+Murphi models (rumur), outside CI, as `model/README.rst` describes.
+
 ## Directory layout
 
 | Path | Content |
 |---|---|
-| `rtl/` | RTL, one module per file, and the file lists (`cws_stack.f` for the stack build, `cws_barrier.f` for the barrier build, `cws_macros.f` for the ASAP7 RAM macro models) |
+| `rtl/` | RTL, one module per file, and the file lists (`cws_stack.f` for the stack build, `cws_barrier.f` for the barrier build, `cws_lsu.f` for the load-store unit, `cws_macros.f` for the ASAP7 RAM macro models) |
+| `rtl/lsu/` | Load-store unit RTL and its package |
 | `dv/tb/` | Top-level testbench |
 | `dv/model/` | Transaction-level SIMT reference model |
 | `dv/unit/` | Unit testbenches, one folder each with its `files.f` |
 | `dv/tests/` | Test lists of the two builds, and `known_issues.txt` for failing tests that do not fail CI (none at present). The tests build their programs in the testbench, so no input files are kept |
+| `dv/lsu/` | Load-store unit reference model, memory-side model, standalone testbench, the attached build of the issue stage's testbench, and their test lists |
+| `model/` | Murphi models of the load-store unit's protocol and their findings |
 | `formal/` | Formal proofs at the proof size and their checkers for simulation |
 | `mutants/` | Mutant table, draw script, runner and waivers, and the read-order proof's planted bugs |
 | `coverage/` | Coverage target, its exclusions and its report script |
