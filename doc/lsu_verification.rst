@@ -291,7 +291,4 @@ Running
 ``BUILD_DIR``, ``JOBS``), and builds and runs the attached build in both
 divergence builds. The first test of each standalone list runs again under
 the simulator. A failing test listed in ``dv/tests/known_issues.txt`` does
-not fail the run. With ``LSU_STUB=1`` the script builds against a stand-in
-that takes micro-ops and answers nothing, runs only
-``lsu_model_selftest``, builds the attached build without running it, and
-still fails, because the unit was not tested.
+not fail the run.

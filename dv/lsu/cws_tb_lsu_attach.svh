@@ -37,13 +37,8 @@ always_comb begin
   for (int l = 0; l < NUM_LANES; l++) lsu_unit_operands[0][l] = lsu_operands[0][l] << 2;
 end
 
-`ifdef CWS_LSU_TB_STUB
-`define CWS_LSU_ATTACHED_UNIT cws_lsu_tb_stub
-`else
-`define CWS_LSU_ATTACHED_UNIT cws_lsu
-`endif
 
-`CWS_LSU_ATTACHED_UNIT u_lsu (
+cws_lsu u_lsu (
     .i_clk           (clk),
     .i_rst_n         (rst_n),
     .i_req_valid     (lsu_valid && lsu_gate),

@@ -6,19 +6,12 @@ cd "$(dirname "$0")/../.."
 out=${BUILD_DIR:-build/test}/lsu
 jobs=${JOBS:-$(nproc)}
 timeout_s=${TEST_TIMEOUT:-1200}
-stub=${LSU_STUB:-0}
 : "${VERILATOR_BUILD:?set by make test}" "${VERILATOR_RUN:?set by make test}" "${SIM_TEST:?set by make test}"
 
 known_file=dv/tests/known_issues.txt
 rtl_list=rtl/cws_lsu.f
 tb_list=dv/lsu/files.f
 defines=
-# The stand-in builds the testbench before the unit exists. It answers
-# nothing, so only the model's own test can pass against it.
-if [[ $stub == 1 ]]; then
-  rtl_list=dv/lsu/stub.f
-  defines=+define+CWS_LSU_TB_STUB
-fi
 
 rm -rf "$out"
 mkdir -p "$out/results"
@@ -51,7 +44,6 @@ builds=(
   "full dv/lsu/tests.txt"
   "proof dv/lsu/tests_proof.txt +define+CWS_SIZE_PROOF"
 )
-[[ $stub == 1 ]] && builds=("full dv/lsu/tests.txt")
 
 for list in "$rtl_list" "$tb_list"; do
   [[ -f $list ]] || error "$list is missing"
@@ -80,7 +72,6 @@ for build_line in "${builds[@]}"; do
   else
     error "$tests_file is missing"
   fi
-  [[ $stub == 1 ]] && tests=("lsu_model_selftest 1")
   if ((${#tests[@]} == 0)); then
     error "$tests_file lists no test"
     continue
@@ -138,8 +129,6 @@ for build_line in "${attached[@]}"; do
     error "$tests_file lists no test"
     continue
   fi
-  # Against the stand-in the attached build is only built
-  [[ $stub == 1 ]] && tests=()
 
   echo "build tb_top with the unit attached, $build build"
   if $VERILATOR_BUILD -f "$dir/top.f" $build_defines --top-module tb_top --Mdir "$dir/tb_top" \
@@ -209,7 +198,6 @@ for result in "$out"/results/*; do
 done
 
 ((passed + failed + known_failed)) || error "no test ran"
-[[ $stub == 1 ]] && error "built against the stand-in, not the unit"
 for message in "${errors[@]}"; do
   echo "ERROR: $message"
 done

@@ -43,15 +43,7 @@ module tb_lsu;
   logic       [APB_DATA_W-1:0] prdata;
   logic                        pslverr;
 
-  // The stand-in answers nothing and serves only to build the testbench
-  // before the unit exists.
-`ifdef CWS_LSU_TB_STUB
-  `define CWS_LSU_UNDER_TEST cws_lsu_tb_stub
-`else
-  `define CWS_LSU_UNDER_TEST cws_lsu
-`endif
-
-  `CWS_LSU_UNDER_TEST u_dut (
+  cws_lsu u_dut (
       .i_clk           (clk),
       .i_rst_n         (rst_n),
       .i_req_valid     (req_valid),
