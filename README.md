@@ -140,7 +140,11 @@ Murphi models (rumur), outside CI, as `model/README.rst` describes.
 ## Measured results
 
 Both builds were measured from the same tree. Where a row gives two figures,
-the first is the stack build and the second the barrier build.
+the first is the stack build and the second the barrier build. The synthesis,
+layout, equivalence and gate-level rows come from earlier runs and have not
+been repeated on this tree. The full-size synthesis row was measured on the
+issue stage's RTL with the outstanding limit at issue, and the layout,
+equivalence and gate-level rows on the tree before that change.
 
 | Result | Target | Measured | Measured by |
 |---|---|---|---|
@@ -153,8 +157,8 @@ the first is the stack build and the second the barrier build.
 | Barrier build, same kernel: cycles in which the divergence unit is busy, and in which a control micro-op of another warp waits for it | none | 76.4% and 76.1% | `make test` (`perf_divergent`) |
 | Line and branch coverage of the RTL, per build | 90% each | stack 99.6% of lines and 99.7% of branches, barrier 100.0% of both | `make coverage` |
 | Formal proofs at the proof size | all pass | 15 of 15 (11 by induction, 3 bounded, 1 cover) | `make formal` |
-| Mutants, of 36 | each caught or proved equivalent, at most two waived | 34 caught, 2 waived as equivalent | `make mutants` |
-| Full-size synthesis, worst setup slack at 400 MHz, slow corner | 0 or more | stack +4.8 ps with 423,743 cells, barrier +41.6 ps with 445,365 cells | `make synth` |
+| Mutants, of 48 (36 in the issue stage, 12 in the load-store unit's front units) | each caught or proved equivalent, at most two waived | 48 caught, none waived, in the runs of each row's test | `make mutants` |
+| Full-size synthesis, worst setup slack at 400 MHz, slow corner | at least 250 ps (10% of the period) | stack +92.9 ps with 425,232 cells, barrier +51.0 ps with 446,239 cells | `make synth` |
 | Layout at 8 warps and 16 lanes, whole block: routed nets, router DRC | all routed, 0 violations | stack 298,075 of 298,075 routed, barrier 320,102 of 320,102 routed, 0 violations in both | `make pnr` |
 | Layout setup slack, slow (WC) and fast (BC) corners | 0 or more | stack +461.5 ps and +983.7 ps, barrier +441.9 ps and +965.6 ps | `make pnr` |
 | Layout hold slack, slow (WC) and fast (BC) corners | 0 or more | stack +31.8 ps and +8.4 ps, barrier +42.0 ps and +7.7 ps | `make pnr` |
@@ -168,8 +172,27 @@ smallest insertion delay of either layout (212 ps for the stack build and
 229,184 cells (stack build) and 246,941 cells (barrier build), macros
 included.
 
+Load-store unit, standalone testbench at the full size (`tb_lsu`):
+
+| Result | Target | Measured | Measured by |
+|---|---|---|---|
+| Global 32-bit loads, one line per micro-op, all hits, 20,000 cycles | one micro-op per cycle | 20,000 accepted and 20,000 results in 20,000 cycles | `make test` (`lsu_perf_rate`) |
+| Shared loads, and shared 32-bit stores, without conflict, 20,000 cycles | one micro-op per cycle | 20,000 in 20,000 cycles each | `make test` (`lsu_perf_shared_loads`, `lsu_perf_shared_stores`) |
+| Global access touching `n` lines, shared access with a `k`-way conflict | `n` or `k` cycles in the split | `n` and `k` cycles for every `n` and `k` tried (2 to 32) | `make test` (`lsu_perf_split_lines`, `lsu_perf_split_conflicts`) |
+| Load hit, accept to result valid | at most 7 cycles | 7 cycles | `make test` (`lsu_perf_hit_latency`) |
+| Misses outstanding | 16 lines, merges of up to 4 micro-ops per line | 16 lines with 4 micro-ops on each | `make test` (`lsu_perf_misses_outstanding`) |
+
 ## Known issues
 
+- Release 1.0 of the issue stage is not complete. Full-size synthesis keeps
+  +92.9 ps (stack) and +51.0 ps (barrier) of setup slack, short of the
+  250 ps margin that the release asks for. Two attempts at pipelining the
+  long paths (writeback release fields, the scoreboard's pending reads, the
+  launch checks, the register decode) reached at best +70.0 ps and +53.2 ps
+  on the tree before the outstanding limit and were not taken in. The worst
+  remaining paths of those attempts run from the issue pick into the issue
+  counter and the scoreboard, and from the launch descriptor's size check. `make pnr`, `make equivalence`
+  and `make gatesim` have not been run on this tree.
 - The read-order proof (`read_order.bmc`) is bounded at depth 15 and covers
   the operand path below the warp table, with two warps and registers R0 to
   R6. The depth is short of the 22 cycles that a full write buffer with its
@@ -184,10 +207,6 @@ included.
   timed only in the layout. The layout and the netlist checks build their
   netlists even when the synthesis estimate shows negative setup slack,
   because the routed layout is timed again at sign-off.
-- Full-size synthesis of the stack build meets 2.5 ns by 4.8 ps only. Its
-  worst path runs from the writeback slot state through the scoreboard's
-  hazard check and the issue pick into the stall-charge register of the
-  counters, some 38 cells deep.
 - Mixed ALU and FMA code can lose writeback slots when a 6-cycle booking
   blocks a later 4-cycle one. Neither throughput target mixes the two.
 - One warp alone issues at most two micro-ops in three cycles, because its
@@ -210,3 +229,17 @@ included.
   collectors and can fill all eight, as the specification allows. The
   outstanding limit holds a warp at issue only once 63 of its micro-ops of
   that unit are in the block.
+- Load-store unit: `lsu_reset_in_flight` fails. After a reset with misses in
+  flight the testbench expects one more memory read than the unit makes (38
+  against 37 at seed 1). Whether the test or the unit is wrong is not yet
+  settled. It is listed in `dv/tests/known_issues.txt`.
+- Load-store unit: no formal proofs, no `make synth`, `make pnr`,
+  `make equivalence` or `make gatesim` runs, and no line and branch coverage
+  in `make coverage` yet. Its counters `HITS`, `MISSES`, `MERGES`,
+  `MSHR_FULL` and `MEM_STALL` depend on timing, so the tests check only the
+  relations between them. Mutant rows are drawn only for the four front units
+  so far.
+- Load-store unit: the front units alone hold about 16,400 flops, above the
+  12,000 that the architecture budgets for all pipeline and skid registers.
+- Load-store unit: the specification bounds how long `o_mem_resp_ready` can
+  stay low only as finite, so the tests check it with a time-out.
