@@ -243,3 +243,7 @@ Load-store unit, standalone testbench at the full size (`tb_lsu`):
   12,000 that the architecture budgets for all pipeline and skid registers.
 - Load-store unit: the specification bounds how long `o_mem_resp_ready` can
   stay low only as finite, so the tests check it with a time-out.
+- Load-store unit attached to the issue stage: `divergent_loads_and_sfu`
+  fails in both builds, where the unit's assertion sees a micro-op withdrawn
+  from its request port before it was taken. It is listed in
+  `dv/tests/known_issues.txt`. The other attached tests pass.
