@@ -886,7 +886,8 @@ in one such run.
        issues its micro-ops in the order of their fills.
      - micro-op buffers, scheduler, scoreboard, collectors with reuse, bank
        arbiter, both banks with their write buffers, dispatch, writeback
-     - induction, in three parts
+     - induction, in three parts. With p01 the shortest run found that
+       shows a wrong operand has 23 cycles (described below).
      - Reset in the first cycle only. Every warp is active from reset with 8
        registers at allocation base of its own number. Fills go to warps 0
        and 1, with units ALU, FMA, SFU and LSU and registers R0 to R6 and
@@ -897,7 +898,8 @@ in one such run.
        until it is taken.
      - The APB registers, the warp table, launch, exit, faults and flushes,
        the divergence unit and control micro-ops, warps 2 and 3, and lanes
-       not yet written (their launch value is not checked).
+       not yet written (their launch value is not checked). Data bits 1 to
+       31 of every lane, which no check reads, drop out of the model.
      - 219 s, 80 s and 87 s
    * - ``read_order.trace``
      - Every check of the three parts above, from reset, in cycles 10 to
@@ -1168,9 +1170,10 @@ with warp 0 and R0 tracked:
 
 An unrestricted bounded search on the p01 copy, with only the read-order
 property asserted, found no wrong operand up to step 13 before it was
-stopped. A search over these seven micro-ops, with their fill times, the
+stopped. It ran on the scheduler from before the outstanding limit moved
+to issue, a limit that cannot bind this early. A search over these seven micro-ops, with their fill times, the
 units of the four bookings, the masks, the policy and the unit timing
-left free, found none up to step 20. The run is therefore the shortest
+left free, found none up to step 21. The run is therefore the shortest
 among runs of these micro-ops, and a shorter run with other micro-ops is
 not excluded. It is long because the bank has to stay at four used plus
 booked entries for the five cycles from W's issue to its write, and only
