@@ -1592,10 +1592,16 @@ function automatic req_item_t random_uop(int hot_lines);
       a[l] =
           shared_addr(rng.percent(60) ? l : rng.range(0, SHARED_BANKS - 1), rng.range(0, rows - 1));
       a[l] += word_t'(bytes * rng.range(0, WORD_BYTES / bytes - 1));
-      if (rng.percent(2)) a[l] = word_t'(SHARED_BYTES) + word_t'(4 * rng.range(0, 1000));
     end
   end
-  for (int l = 0; l < NUM_LANES; l++) if (rng.percent(2)) a[l] += word_t'(rng.range(1, 3));
+  // One micro-op in ten gets a lane or two out of range or misaligned
+  if (rng.percent(10)) begin
+    for (int k = rng.range(1, 2); k > 0; k--) begin
+      int l = rng.range(0, NUM_LANES - 1);
+      if (shared && rng.percent(50)) a[l] = word_t'(SHARED_BYTES) + word_t'(4 * rng.range(0, 1000));
+      else a[l] += word_t'(rng.range(1, 3));
+    end
+  end
   begin
     req_item_t it = make_req(w, opcode, a, rng.percent(2) ? '0 : random_mask());
     if (rng.percent(10)) it.disp.dst_en = !it.disp.dst_en;

@@ -735,6 +735,11 @@ module tb_lsu;
     read_counter(LSU_ADDR_MISSES, miss_count);
     read_counter(LSU_ADDR_MERGES, merge_count);
     read_counter(LSU_ADDR_SHARED_REPLAY, replay);
+    read_counter(LSU_ADDR_MSHR_FULL, full);
+    read_counter(LSU_ADDR_MEM_STALL, stall);
+    $display(
+        "INFO counters UOPS %0d LINE_ACCESSES %0d HITS %0d MISSES %0d MERGES %0d MSHR_FULL %0d MEM_STALL %0d SHARED_REPLAY %0d",
+        uops, lines, hit_count, miss_count, merge_count, full, stall, replay);
     if (uops != (model.uops & COUNTER_MASK))
       fail($sformatf("counters: UOPS %0d, expected %0d", uops, model.uops));
     if (lines != (model.line_accesses & COUNTER_MASK))
@@ -757,8 +762,6 @@ module tb_lsu;
     if (merges >= 0 && merge_count != merges)
       fail($sformatf("counters: MERGES %0d, expected %0d", merge_count, merges));
     // MSHR_FULL and MEM_STALL add at most one a cycle between them
-    read_counter(LSU_ADDR_MSHR_FULL, full);
-    read_counter(LSU_ADDR_MEM_STALL, stall);
     if (!counters_paused && full + stall > cycle - counters_cleared_cycle)
       fail($sformatf(
            "counters: MSHR_FULL %0d + MEM_STALL %0d in %0d cycles",
