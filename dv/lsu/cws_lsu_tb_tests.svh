@@ -1398,8 +1398,9 @@ task automatic test_reset_in_flight();
   for (int round = 0; round < 4; round++) begin
     mem.hold_reads = 1;
     mem.lat_max = 10 * round + 1;
-    for (int i = 0; i < 6; i++) send(make_req(i, LSU_LD_32, addr_line(601 + i)));
-    for (int i = 0; i < 4; i++) send(make_req(6 + i, LSU_ST_32, addr_line(610 + i)));
+    // Lines no earlier round touched, so every load misses
+    for (int i = 0; i < 6; i++) send(make_req(i, LSU_LD_32, addr_line(620 + 20 * round + i)));
+    for (int i = 0; i < 4; i++) send(make_req(6 + i, LSU_ST_32, addr_line(630 + 20 * round + i)));
     send(make_req(10, LSU_STS_32, addr_conflict(1)));
     wait_reads(mem.reads + 2);
     wait_cycles(round * 3);
@@ -1413,7 +1414,7 @@ task automatic test_reset_in_flight();
     wait_idle();
     // Reset invalidated the L1, so the line is read again
     if (mem.reads != reads + 1) fail("reset: a line stayed valid through reset");
-    traffic(30, 600, 8);
+    traffic(30, 600, 20);
     wait_idle();
   end
   final_checks();

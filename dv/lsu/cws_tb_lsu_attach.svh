@@ -110,8 +110,11 @@ class cws_lsu_attached_port extends cws_var_port;
   // follows, so the port and the unit's valid use the same value
   bit gate_next;
 
-  function void sample (longint cycle, bit ready, bit result_valid, vres_t result, row_data_t data);
-    gate_next = cycle >= stall_until && rng.percent(ready_pct);
+  // Once the unit has seen a micro-op offered, the gate stays open until it
+  // is taken, because a valid must not drop before the transfer.
+  function void sample (longint cycle, bit offered, bit ready, bit result_valid, vres_t result,
+                        row_data_t data);
+    gate_next = offered || (cycle >= stall_until && rng.percent(ready_pct));
     unit_ready = ready;
     unit_result_valid = result_valid;
     unit_result = result;
@@ -198,12 +201,15 @@ endclass
 // Processes of the attached build. The testbench's own variables are
 // declared further down in tb_top, so they are named through it.
 
-// Unit outputs, copied just after the rising edge
+// Unit outputs, copied just after the rising edge. A micro-op offered at
+// the edge and not taken is still offered in the next cycle.
 always @(posedge clk) begin
+  bit offered_not_taken;
+  offered_not_taken = rst_n && lsu_valid && lsu_gate && lsu_unit_ready !== 1'b1;
   #1;
   if (tb_top.env_ready)
-    tb_top.lsu_port.sample(tb_top.cycle, lsu_unit_ready, lsu_unit_result_valid, lsu_unit_result,
-                           lsu_unit_result_data);
+    tb_top.lsu_port.sample(tb_top.cycle, offered_not_taken, lsu_unit_ready, lsu_unit_result_valid,
+                           lsu_unit_result, lsu_unit_result_data);
 end
 
 // Memory side: taken at the rising edge, driven at the falling edge
