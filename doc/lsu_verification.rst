@@ -277,7 +277,8 @@ build. A known issue of this build is listed as ``attached/NAME``.
 
 The port model's ready settings hold back a dispatch by gating the issue
 stage's valid toward the unit and the ready toward the issue stage in the
-same cycle, and its latency settings steer the memory side. Tests that hold
+same cycle. A micro-op that the unit has seen offered stays offered until it
+is taken. The port model's latency settings steer the memory side. Tests that hold
 one warp's LSU results, or keep more LSU micro-ops outstanding than the
 unit's table holds, are left out, because the unit cannot be made to do
 either.
