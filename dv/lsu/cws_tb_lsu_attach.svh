@@ -37,7 +37,6 @@ always_comb begin
   for (int l = 0; l < NUM_LANES; l++) lsu_unit_operands[0][l] = lsu_operands[0][l] << 2;
 end
 
-
 cws_lsu u_lsu (
     .i_clk           (clk),
     .i_rst_n         (rst_n),
