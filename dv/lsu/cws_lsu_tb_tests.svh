@@ -1398,8 +1398,9 @@ task automatic test_reset_in_flight();
   for (int round = 0; round < 4; round++) begin
     mem.hold_reads = 1;
     mem.lat_max = 10 * round + 1;
-    for (int i = 0; i < 6; i++) send(make_req(i, LSU_LD_32, addr_line(601 + i)));
-    for (int i = 0; i < 4; i++) send(make_req(6 + i, LSU_ST_32, addr_line(610 + i)));
+    // Lines no earlier round touched, so every load misses
+    for (int i = 0; i < 6; i++) send(make_req(i, LSU_LD_32, addr_line(620 + 20 * round + i)));
+    for (int i = 0; i < 4; i++) send(make_req(6 + i, LSU_ST_32, addr_line(630 + 20 * round + i)));
     send(make_req(10, LSU_STS_32, addr_conflict(1)));
     wait_reads(mem.reads + 2);
     wait_cycles(round * 3);
@@ -1413,7 +1414,7 @@ task automatic test_reset_in_flight();
     wait_idle();
     // Reset invalidated the L1, so the line is read again
     if (mem.reads != reads + 1) fail("reset: a line stayed valid through reset");
-    traffic(30, 600, 8);
+    traffic(30, 600, 20);
     wait_idle();
   end
   final_checks();
@@ -1592,10 +1593,16 @@ function automatic req_item_t random_uop(int hot_lines);
       a[l] =
           shared_addr(rng.percent(60) ? l : rng.range(0, SHARED_BANKS - 1), rng.range(0, rows - 1));
       a[l] += word_t'(bytes * rng.range(0, WORD_BYTES / bytes - 1));
-      if (rng.percent(2)) a[l] = word_t'(SHARED_BYTES) + word_t'(4 * rng.range(0, 1000));
     end
   end
-  for (int l = 0; l < NUM_LANES; l++) if (rng.percent(2)) a[l] += word_t'(rng.range(1, 3));
+  // One micro-op in ten gets a lane or two out of range or misaligned
+  if (rng.percent(10)) begin
+    for (int k = rng.range(1, 2); k > 0; k--) begin
+      int l = rng.range(0, NUM_LANES - 1);
+      if (shared && rng.percent(50)) a[l] = word_t'(SHARED_BYTES) + word_t'(4 * rng.range(0, 1000));
+      else a[l] += word_t'(rng.range(1, 3));
+    end
+  end
   begin
     req_item_t it = make_req(w, opcode, a, rng.percent(2) ? '0 : random_mask());
     if (rng.percent(10)) it.disp.dst_en = !it.disp.dst_en;
