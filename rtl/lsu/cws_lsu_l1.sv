@@ -164,6 +164,9 @@ module cws_lsu_l1
   logic                                                             ram_enable;
   logic             [   LINE_BITS-1:0]                              ram_rdata;
   logic                                                             mshr_release;
+  logic                                                             touch;
+  logic             [       SET_W-1:0]                              touch_set;
+  logic             [       WAY_W-1:0]                              touch_way;
 
   // A3 lookup
   // A fill and an access never share A3, so they share the tag compare. The
@@ -332,13 +335,19 @@ module cws_lsu_l1
     end
   end
 
+  // Replacement state
+  // A hit or an install touches its way from A4, where the row is already
+  // registered, so the tag compare never reaches the pseudo-LRU bits. A
+  // victim chosen in the cycle between misses that one touch.
+  assign touch = a4_valid_r && (a4_r.install || !a4_r.fill);
+  assign touch_set = a4_r.row[WAY_W+:SET_W];
+  assign touch_way = a4_r.row[WAY_W-1:0];
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       plru_r <= '0;
-    end else if (fill_install) begin
-      plru_r[lookup_set] <= plru_touch(plru_r[lookup_set], install_way);
-    end else if (hit) begin
-      plru_r[lookup_set] <= plru_touch(plru_r[lookup_set], match_way);
+    end else if (touch) begin
+      plru_r[touch_set] <= plru_touch(plru_r[touch_set], touch_way);
     end
   end
 

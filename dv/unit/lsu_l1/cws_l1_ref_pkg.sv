@@ -235,7 +235,6 @@ package cws_l1_ref_pkg;
             end
             valid[s][way]   = 1;
             line_of[s][way] = mshr_line[m];
-            plru_touch(s, way);
             a4_next.install = 1;
             a4_next.set = s;
             a4_next.way = way;
@@ -286,7 +285,6 @@ package cws_l1_ref_pkg;
           info.action = A3_HIT;
           accepted = 1;
           out.event_hit = 1;
-          plru_touch(s, way);
           a4_next.valid = 1;
           a4_next.fill = 0;
           a4_next.set = s;
@@ -352,7 +350,9 @@ package cws_l1_ref_pkg;
         end
       end
 
-      // A4: the fill's data write or the hit's read
+      // A4: the fill's data write or the hit's read, and the pseudo-LRU
+      // touch of either, after A3 has chosen its victim
+      if (a4.valid && (a4.install || !a4.fill)) plru_touch(a4.set, a4.way);
       if (a4.valid && a4.fill && a4.install) array[a4.set][a4.way] = a4.data;
       if (a4.valid && !a4.fill) a4.data = array[a4.set][a4.way];
 
