@@ -4,8 +4,8 @@
 // open MSHR of its line, or allocates an MSHR and queues a read, and a store
 // queues its write, invalidates its line and marks the line's MSHRs stale.
 // A fill from the fill buffer takes A3 ahead of any access, one cycle per
-// target. Its first cycle closes the MSHR and installs the line unless it may
-// not, A4 reads or writes the data row, and A5 hands the line to the PMT.
+// target, and its first cycle closes the MSHR and installs a good line. A4
+// reads or writes the data row, and A5 hands the line to the PMT.
 
 module cws_lsu_l1
   import cws_pkg::*;
