@@ -88,11 +88,12 @@ module cws_lsu_pmt
   logic        [  PMT_ENTRIES-1:0]                                   error_r;
   lsu_fault_t  [  PMT_ENTRIES-1:0]                                   record_r;
 
-  // Lane fault, one cycle after A1
-  logic                                                              fault_valid_r;
-  logic        [        PMT_W-1:0]                                   fault_entry_r;
-  logic                                                              fault_seen_r;
-  lsu_fault_t                                                        fault_r;
+  // Pending lanes and lane fault, one cycle after A1
+  logic                                                              init_valid_r;
+  logic        [        PMT_W-1:0]                                   init_entry_r;
+  logic                                                              init_faulted_r;
+  logic        [    NUM_LANES-1:0]                                   init_pending_r;
+  lsu_fault_t                                                        init_fault_r;
 
   // Allocation
   logic        [  PMT_ENTRIES-1:0]                                   free_first;
@@ -244,15 +245,15 @@ module cws_lsu_pmt
           if (take && (head == PMT_W'(e))) begin
             busy_r[e] <= 1'b0;
           end
-          if (i_init_valid && (i_init.entry == PMT_W'(e))) begin
-            pending_r[e] <= header_r[e].op.store ? '0 : i_init.pending;
+          if (init_valid_r && (init_entry_r == PMT_W'(e))) begin
+            pending_r[e] <= header_r[e].op.store ? '0 : init_pending_r;
           end else if (i_line_valid && (i_line.entry == PMT_W'(e))) begin
             pending_r[e] <= pending_r[e] & ~i_line.lanes;
           end else if (i_shared_valid && (i_shared.entry == PMT_W'(e))) begin
             pending_r[e] <= pending_r[e] & ~i_shared.lanes;
           end
-          if (fault_valid_r && (fault_entry_r == PMT_W'(e))) begin
-            error_r[e] <= fault_seen_r;
+          if (init_valid_r && (init_entry_r == PMT_W'(e))) begin
+            error_r[e] <= init_faulted_r;
           end else if ((i_line_valid && i_line.error && (i_line.entry == PMT_W'(e)))
               || (ack_here && i_ack_error)) begin
             error_r[e] <= 1'b1;
@@ -275,23 +276,25 @@ module cws_lsu_pmt
     end
   end
 
-  // Lane fault of A1
-  // The fault is written one cycle after the rest of the lane record, which
-  // takes A1's address checks off the path into the table. No access of the
-  // micro-op reaches A3 or A5 before it lands.
+  // Pending lanes and lane fault of A1
+  // They are written one cycle after the lane offsets, which takes A1's
+  // address checks off the paths into the table. No access of the micro-op
+  // reaches A3 before they land, and a micro-op without an access leaves A2
+  // at the earliest in the cycle they are written.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      fault_valid_r <= 1'b0;
+      init_valid_r <= 1'b0;
     end else begin
-      fault_valid_r <= i_init_valid;
+      init_valid_r <= i_init_valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_init_valid) begin
-      fault_entry_r <= i_init.entry;
-      fault_seen_r  <= i_init.fault_valid;
-      fault_r       <= i_init.fault;
+      init_entry_r   <= i_init.entry;
+      init_pending_r <= i_init.pending;
+      init_faulted_r <= i_init.fault_valid;
+      init_fault_r   <= i_init.fault;
     end
   end
 
@@ -302,8 +305,8 @@ module cws_lsu_pmt
   // does not say which line failed.
   always_ff @(posedge i_clk) begin
     for (int e = 0; e < PMT_ENTRIES; e++) begin
-      if (fault_valid_r && (fault_entry_r == PMT_W'(e))) begin
-        record_r[e] <= fault_r;
+      if (init_valid_r && (init_entry_r == PMT_W'(e))) begin
+        record_r[e] <= init_fault_r;
       end else if (!error_r[e]) begin
         if (i_line_valid && i_line.error && (i_line.entry == PMT_W'(e))) begin
           record_r[e].cause <= LSU_ERR_MEM_READ;
