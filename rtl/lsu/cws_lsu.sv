@@ -89,6 +89,8 @@ module cws_lsu
   logic                               fill_room;
   logic                               pass_valid;
   lsu_pass_t                          pass;
+  logic                               line_next_valid;
+  logic               [    PMT_W-1:0] line_next_entry;
   logic                               line_valid;
   lsu_line_result_t                   line;
   logic               [LINE_BITS-1:0] line_data;
@@ -181,6 +183,8 @@ module cws_lsu
       .o_fill_room        (fill_room),
       .o_pass_valid       (pass_valid),
       .o_pass             (pass),
+      .o_line_next_valid  (line_next_valid),
+      .o_line_next_entry  (line_next_entry),
       .o_line_valid       (line_valid),
       .o_line             (line),
       .o_line_data        (line_data),
@@ -230,6 +234,8 @@ module cws_lsu
       .i_shared_done_entry(shared_done_entry),
       .i_pass_valid       (pass_valid),
       .i_pass             (pass),
+      .i_line_next_valid  (line_next_valid),
+      .i_line_next_entry  (line_next_entry),
       .i_line_valid       (line_valid),
       .i_line             (line),
       .i_line_data        (line_data),

@@ -33,7 +33,9 @@ module cws_lsu_l1
     // Access that passed A3, toward the PMT
     output logic                             o_pass_valid,
     output lsu_pass_t                        o_pass,
-    // Line toward A5's extract in the PMT
+    // Line toward A5's extract in the PMT, announced from A4
+    output logic                             o_line_next_valid,
+    output logic             [    PMT_W-1:0] o_line_next_entry,
     output logic                             o_line_valid,
     output lsu_line_result_t                 o_line,
     output logic             [LINE_BITS-1:0] o_line_data,
@@ -515,6 +517,8 @@ module cws_lsu_l1
   );
 
   // A5
+  assign o_line_next_valid = a4_valid_r;
+  assign o_line_next_entry = a4_r.result.entry;
   assign o_line_valid = a5_valid_r;
   assign o_line = a5_result_r;
   assign o_line_data = a5_fill_r ? a5_data_r : ram_rdata;

@@ -29,6 +29,9 @@ module cws_lsu_pmt
     // Global access that passed A3
     input  logic                               i_pass_valid,
     input  lsu_pass_t                          i_pass,
+    // Entry of the global line in A4, whose lane record is read a cycle early
+    input  logic                               i_line_next_valid,
+    input  logic               [    PMT_W-1:0] i_line_next_entry,
     // Global line at A5
     input  logic                               i_line_valid,
     input  lsu_line_result_t                   i_line,
@@ -76,59 +79,61 @@ module cws_lsu_pmt
   endfunction
 
   // Entry state
-  logic        [  PMT_ENTRIES-1:0]                                   busy_r;
-  lsu_header_t [  PMT_ENTRIES-1:0]                                   header_r;
-  logic        [  PMT_ENTRIES-1:0][NUM_LANES-1:0]                    pending_r;
-  logic        [  PMT_ENTRIES-1:0][NUM_LANES-1:0][LANE_OFFSET_W-1:0] offset_r;
-  row_data_t   [  PMT_ENTRIES-1:0]                                   data_r;
-  logic        [  PMT_ENTRIES-1:0][    ACK_W-1:0]                    acks_r;
-  logic        [  PMT_ENTRIES-1:0]                                   issued_r;
-  logic        [  PMT_ENTRIES-1:0]                                   queued_r;
-  logic        [  PMT_ENTRIES-1:0]                                   written_r;
-  logic        [  PMT_ENTRIES-1:0]                                   error_r;
-  lsu_fault_t  [  PMT_ENTRIES-1:0]                                   record_r;
+  logic        [  PMT_ENTRIES-1:0]                                       busy_r;
+  lsu_header_t [  PMT_ENTRIES-1:0]                                       header_r;
+  logic        [  PMT_ENTRIES-1:0][    NUM_LANES-1:0]                    pending_r;
+  logic        [  PMT_ENTRIES-1:0][    NUM_LANES-1:0][LANE_OFFSET_W-1:0] offset_r;
+  row_data_t   [  PMT_ENTRIES-1:0]                                       data_r;
+  logic        [  PMT_ENTRIES-1:0][        ACK_W-1:0]                    acks_r;
+  logic        [  PMT_ENTRIES-1:0]                                       issued_r;
+  logic        [  PMT_ENTRIES-1:0]                                       queued_r;
+  logic        [  PMT_ENTRIES-1:0]                                       written_r;
+  logic        [  PMT_ENTRIES-1:0]                                       error_r;
+  lsu_fault_t  [  PMT_ENTRIES-1:0]                                       record_r;
 
   // Pending lanes and lane fault, one cycle after A1
-  logic                                                              init_valid_r;
-  logic        [        PMT_W-1:0]                                   init_entry_r;
-  logic                                                              init_faulted_r;
-  logic        [    NUM_LANES-1:0]                                   init_pending_r;
-  lsu_fault_t                                                        init_fault_r;
+  logic                                                                  init_valid_r;
+  logic        [        PMT_W-1:0]                                       init_entry_r;
+  logic                                                                  init_faulted_r;
+  logic        [    NUM_LANES-1:0]                                       init_pending_r;
+  lsu_fault_t                                                            init_fault_r;
 
   // Allocation
-  logic        [  PMT_ENTRIES-1:0]                                   free_first;
+  logic        [  PMT_ENTRIES-1:0]                                       free_first;
 
   // A5 extract
-  lsu_size_e                                                         line_size;
-  logic                                                              line_sign;
-  lsu_size_e                                                         shared_size;
-  logic                                                              shared_sign;
-  logic                                                              shared_store;
-  row_data_t                                                         line_value;
-  row_data_t                                                         shared_value;
-  logic        [    NUM_LANES-1:0]                                   line_write;
-  logic        [    NUM_LANES-1:0]                                   shared_write;
-  logic        [    NUM_LANES-1:0]                                   line_lowest;
-  logic        [       LANE_W-1:0]                                   line_lane;
-  logic        [    NUM_LANES-1:0]                                   pass_lowest;
-  logic        [       LANE_W-1:0]                                   pass_lane;
+  logic        [    NUM_LANES-1:0][LINE_OFFSET_W-1:0]                    line_offset_r;
+  lsu_size_e                                                             line_size_r;
+  logic                                                                  line_sign_r;
+  logic        [        PMT_W-1:0]                                       line_entry_r;
+  lsu_size_e                                                             shared_size;
+  logic                                                                  shared_sign;
+  logic                                                                  shared_store;
+  row_data_t                                                             line_value;
+  row_data_t                                                             shared_value;
+  logic        [    NUM_LANES-1:0]                                       line_write;
+  logic        [    NUM_LANES-1:0]                                       shared_write;
+  logic        [    NUM_LANES-1:0]                                       line_lowest;
+  logic        [       LANE_W-1:0]                                       line_lane;
+  logic        [    NUM_LANES-1:0]                                       pass_lowest;
+  logic        [       LANE_W-1:0]                                       pass_lane;
 
   // Completion FIFO
-  logic        [  PMT_ENTRIES-1:0]                                   complete;
-  logic        [  PMT_ENTRIES-1:0]                                   complete_pick;
-  logic        [  PMT_ENTRIES-1:0]                                   rotated;
-  logic        [2*PMT_ENTRIES-1:0]                                   complete_twice;
-  logic        [2*PMT_ENTRIES-1:0]                                   rotated_twice;
-  logic        [  PMT_ENTRIES-1:0]                                   rotated_first;
-  logic                                                              push;
-  logic        [        PMT_W-1:0]                                   push_entry;
-  logic        [        PMT_W-1:0]                                   next_r;
-  logic        [  PMT_ENTRIES-1:0][    PMT_W-1:0]                    fifo_r;
-  logic        [        PMT_W-1:0]                                   fifo_head_r;
-  logic        [        PMT_W-1:0]                                   fifo_tail_r;
-  logic        [ FIFO_COUNT_W-1:0]                                   fifo_count_r;
-  logic        [        PMT_W-1:0]                                   head;
-  logic                                                              take;
+  logic        [  PMT_ENTRIES-1:0]                                       complete;
+  logic        [  PMT_ENTRIES-1:0]                                       complete_pick;
+  logic        [  PMT_ENTRIES-1:0]                                       rotated;
+  logic        [2*PMT_ENTRIES-1:0]                                       complete_twice;
+  logic        [2*PMT_ENTRIES-1:0]                                       rotated_twice;
+  logic        [  PMT_ENTRIES-1:0]                                       rotated_first;
+  logic                                                                  push;
+  logic        [        PMT_W-1:0]                                       push_entry;
+  logic        [        PMT_W-1:0]                                       next_r;
+  logic        [  PMT_ENTRIES-1:0][        PMT_W-1:0]                    fifo_r;
+  logic        [        PMT_W-1:0]                                       fifo_head_r;
+  logic        [        PMT_W-1:0]                                       fifo_tail_r;
+  logic        [ FIFO_COUNT_W-1:0]                                       fifo_count_r;
+  logic        [        PMT_W-1:0]                                       head;
+  logic                                                                  take;
 
   // Allocation
   // The offer is the lowest free entry of the registered busy bits, so the
@@ -146,10 +151,21 @@ module cws_lsu_pmt
   // A5 extract
   // Each lane reads its offset from its own entry. A global lane takes its
   // word from the line, a shared lane from the bank its offset names.
-  assign line_size = header_r[i_line.entry].op.size;
-  assign line_sign = header_r[i_line.entry].op.sign;
-  assign shared_size = header_r[i_shared.entry].op.size;
-  assign shared_sign = header_r[i_shared.entry].op.sign;
+  // The global line's lane offsets, size and sign are read while the line
+  // is in A4, so A5 starts its line-to-lane select from registers.
+  always_ff @(posedge i_clk) begin
+    if (i_line_next_valid) begin
+      line_entry_r <= i_line_next_entry;
+      line_size_r  <= header_r[i_line_next_entry].op.size;
+      line_sign_r  <= header_r[i_line_next_entry].op.sign;
+      for (int l = 0; l < NUM_LANES; l++) begin
+        line_offset_r[l] <= offset_r[i_line_next_entry][l][LINE_OFFSET_W-1:0];
+      end
+    end
+  end
+
+  assign shared_size  = header_r[i_shared.entry].op.size;
+  assign shared_sign  = header_r[i_shared.entry].op.sign;
   assign shared_store = header_r[i_shared.entry].op.store;
 
   always_comb begin
@@ -158,12 +174,12 @@ module cws_lsu_pmt
       logic [SHARED_OFFSET_W-1:0] shared_offset;
       logic [   WORD_SEL_W-1:0] word_sel;
       logic [SHARED_BANK_W-1:0] bank_sel;
-      line_offset = offset_r[i_line.entry][l][LINE_OFFSET_W-1:0];
+      line_offset = line_offset_r[l];
       shared_offset = offset_r[i_shared.entry][l][SHARED_OFFSET_W-1:0];
       word_sel = line_offset[BYTE_SEL_W+:WORD_SEL_W];
       bank_sel = shared_offset[BYTE_SEL_W+:SHARED_BANK_W];
       line_value[l] = extend(i_line_data[DATA_W*word_sel+:DATA_W], line_offset[BYTE_SEL_W-1:0],
-                             line_size, line_sign);
+                             line_size_r, line_sign_r);
       shared_value[l] =
           extend(i_shared.data[bank_sel], shared_offset[BYTE_SEL_W-1:0], shared_size, shared_sign);
     end
@@ -432,6 +448,12 @@ module cws_lsu_pmt
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_pass_valid |-> (busy_r[i_pass.entry] && !issued_r[i_pass.entry]))
   else $error("cws_lsu_pmt: access of entry %0d passed A3 after its last", i_pass.entry);
+
+  a_line_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_line_valid |-> ($past(
+      i_line_next_valid
+  ) && (line_entry_r == i_line.entry)))
+  else $error("cws_lsu_pmt: A5 line of entry %0d was not announced at A4", i_line.entry);
 
   a_line_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

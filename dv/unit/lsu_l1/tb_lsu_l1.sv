@@ -75,6 +75,8 @@ module tb_lsu_l1;
   logic                             fill_room;
   logic                             pass_valid;
   lsu_pass_t                        pass;
+  logic                             line_next_valid;
+  logic             [    PMT_W-1:0] line_next_entry;
   logic                             line_valid;
   lsu_line_result_t                 line;
   logic             [LINE_BITS-1:0] line_data;
@@ -103,6 +105,8 @@ module tb_lsu_l1;
       .o_fill_room        (fill_room),
       .o_pass_valid       (pass_valid),
       .o_pass             (pass),
+      .o_line_next_valid  (line_next_valid),
+      .o_line_next_entry  (line_next_entry),
       .o_line_valid       (line_valid),
       .o_line             (line),
       .o_line_data        (line_data),
@@ -139,22 +143,24 @@ module tb_lsu_l1;
     bit                   passed;
   } load_t;
 
-  bit               entry_busy     [PMT_ENTRIES];
-  int               entry_accesses [PMT_ENTRIES];
-  int               entry_loads    [PMT_ENTRIES];
-  load_t            loads          [logic         [KEY_W-1:0]];
+  bit                           entry_busy      [PMT_ENTRIES];
+  int                           entry_accesses  [PMT_ENTRIES];
+  int                           entry_loads     [PMT_ENTRIES];
+  load_t                        loads           [logic         [KEY_W-1:0]];
 
   // Stimulus
-  lsu_line_access_t todo           [          $];
-  pool_e            pool;
-  line_addr_t       pool_lines     [          $];
-  bit               draining;
-  bit               access_taken;
-  int               held_cycles;
-  int               store_percent;
-  int               bypass_percent;
-  int               long_percent;
-  int               room_percent;
+  lsu_line_access_t             todo            [          $];
+  pool_e                        pool;
+  line_addr_t                   pool_lines      [          $];
+  bit                           draining;
+  bit                           access_taken;
+  bit                           next_valid_seen;
+  logic             [PMT_W-1:0] next_entry_seen;
+  int                           held_cycles;
+  int                           store_percent;
+  int                           bypass_percent;
+  int                           long_percent;
+  int                           room_percent;
 
   // Helpers
 
@@ -323,6 +329,7 @@ module tb_lsu_l1;
     for (int e = 0; e < PMT_ENTRIES; e++) entry_busy[e] = 1'b0;
     for (int m = 0; m < NUM_MSHRS; m++) read_open[m] = 1'b0;
     held_cycles = 0;
+    next_valid_seen = 1'b0;
     model.reset();
   endfunction
 
@@ -523,6 +530,19 @@ module tb_lsu_l1;
         finish();
       end
     end
+
+    // A4 announces the entry of the next cycle's A5 output
+    if (line_valid !== next_valid_seen || (line_valid && line.entry !== next_entry_seen)) begin
+      error($sformatf(
+            "A5 output %b for entry %0d, announced %b for entry %0d",
+            line_valid,
+            line.entry,
+            next_valid_seen,
+            next_entry_seen
+            ));
+    end
+    next_valid_seen = line_next_valid;
+    next_entry_seen = line_next_entry;
 
     // A5 output: exactly one for each load line access
     if (line_valid) begin
