@@ -79,6 +79,7 @@ module cws_lsu
   logic                               access_valid;
   logic                               access_ready;
   lsu_line_access_t                   access;
+  logic                               memq_capture;
   logic                               memq_push;
   mem_req_t                           memq_req;
   logic                               memq_room;
@@ -173,6 +174,7 @@ module cws_lsu
       .i_access_valid     (access_valid),
       .o_access_ready     (access_ready),
       .i_access           (access),
+      .o_memq_capture     (memq_capture),
       .o_memq_push        (memq_push),
       .o_memq_req         (memq_req),
       .i_memq_room        (memq_room),
@@ -199,6 +201,7 @@ module cws_lsu
   cws_lsu_memq u_memq (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
+      .i_capture       (memq_capture),
       .i_push          (memq_push),
       .i_push_req      (memq_req),
       .o_room          (memq_room),

@@ -21,6 +21,7 @@ module cws_lsu_l1
     output logic                             o_access_ready,
     input  lsu_line_access_t                 i_access,
     // Memory request queue
+    output logic                             o_memq_capture,
     output logic                             o_memq_push,
     output mem_req_t                         o_memq_req,
     input  logic                             i_memq_room,
@@ -120,12 +121,17 @@ module cws_lsu_l1
   logic                                                             fill_first;
   logic                                                             fill_last;
   logic                                                             fill_install;
-  logic             [ LINE_ADDR_W-1:0]                              lookup_line;
-  logic             [       SET_W-1:0]                              lookup_set;
-  logic             [       TAG_W-1:0]                              lookup_tag;
+  logic             [ LINE_ADDR_W-1:0]                              fill_line;
+  logic             [       SET_W-1:0]                              fill_set;
+  logic             [       SET_W-1:0]                              access_set;
+  logic             [       TAG_W-1:0]                              fill_tag;
+  logic             [       TAG_W-1:0]                              access_tag;
   logic             [     L1_WAYS-1:0]                              way_match;
+  logic             [     L1_WAYS-1:0]                              fill_way_match;
   logic             [       WAY_W-1:0]                              match_way;
+  logic             [       WAY_W-1:0]                              fill_match_way;
   logic                                                             present;
+  logic                                                             fill_present;
   logic             [     L1_WAYS-1:0]                              set_valid;
   logic             [     L1_WAYS-1:0]                              first_invalid;
   logic             [       WAY_W-1:0]                              invalid_way;
@@ -171,27 +177,34 @@ module cws_lsu_l1
   logic             [       WAY_W-1:0]                              touch_way;
 
   // A3 lookup
-  // A fill and an access never share A3, so they share the tag compare. The
-  // fill buffer keeps its MSHR's line, and whether a fill is waiting is
-  // registered, so the line mux costs the access's path one gate.
+  // The access and the fill waiting at the head of the fill buffer each
+  // have their own tag compare. A fill's line is registered in the fill
+  // buffer, so neither compare waits on the other, and the tag and valid
+  // writes of an install never see the access's line.
   assign fill_active = (fill_count_r != '0);
-  assign fill_mshr   = fill_mshr_r[fill_head_r];
-  assign fill_first  = (fill_sent_r == '0);
-  assign fill_last   = (COUNT_W'(fill_sent_r) + COUNT_W'(1) == mshr_count_r[fill_mshr]);
-  assign lookup_line = fill_active ? fill_line_r[fill_head_r] : i_access.line;
-  assign lookup_set  = lookup_line[SET_W-1:0];
-  assign lookup_tag  = lookup_line[LINE_ADDR_W-1:SET_W];
+  assign fill_mshr = fill_mshr_r[fill_head_r];
+  assign fill_first = (fill_sent_r == '0);
+  assign fill_last = (COUNT_W'(fill_sent_r) + COUNT_W'(1) == mshr_count_r[fill_mshr]);
+  assign fill_line = fill_line_r[fill_head_r];
+  assign fill_set = fill_line[SET_W-1:0];
+  assign fill_tag = fill_line[LINE_ADDR_W-1:SET_W];
+  assign access_set = i_access.line[SET_W-1:0];
+  assign access_tag = i_access.line[LINE_ADDR_W-1:SET_W];
 
   always_comb begin
     match_way = '0;
+    fill_match_way = '0;
     for (int w = 0; w < L1_WAYS; w++) begin
-      way_match[w] = valid_r[lookup_set][w] && (tag_r[lookup_set][w] == lookup_tag);
+      way_match[w] = valid_r[access_set][w] && (tag_r[access_set][w] == access_tag);
+      fill_way_match[w] = valid_r[fill_set][w] && (tag_r[fill_set][w] == fill_tag);
       match_way = match_way | (WAY_W'(w) & {WAY_W{way_match[w]}});
+      fill_match_way = fill_match_way | (WAY_W'(w) & {WAY_W{fill_way_match[w]}});
     end
   end
 
   assign present = (way_match != '0);
-  assign set_valid = valid_r[lookup_set];
+  assign fill_present = (fill_way_match != '0);
+  assign set_valid = valid_r[fill_set];
   assign first_invalid = ~set_valid & (set_valid + 1'b1);
 
   always_comb begin
@@ -204,12 +217,12 @@ module cws_lsu_l1
   // Install way: the line's own copy, else the first invalid way, else the
   // pseudo-LRU victim
   always_comb begin
-    if (present) begin
-      install_way = match_way;
+    if (fill_present) begin
+      install_way = fill_match_way;
     end else if (set_valid != '1) begin
       install_way = invalid_way;
     end else begin
-      install_way = plru_victim(plru_r[lookup_set]);
+      install_way = plru_victim(plru_r[fill_set]);
     end
   end
 
@@ -286,6 +299,7 @@ module cws_lsu_l1
 
   // Memory request
   // A read carries no bytes, so its enables and data are zero.
+  assign o_memq_capture = access_seen;
   assign o_memq_push = allocate || store;
 
   always_comb begin
@@ -324,16 +338,16 @@ module cws_lsu_l1
     end else if (i_invalidate) begin
       valid_r <= '0;
     end else if (fill_install) begin
-      valid_r[lookup_set][install_way] <= 1'b1;
+      valid_r[fill_set][install_way] <= 1'b1;
     end else if (store && present) begin
-      valid_r[lookup_set][match_way] <= 1'b0;
+      valid_r[access_set][match_way] <= 1'b0;
     end
   end
 
   // Tags are read only through a valid bit, so they are not reset.
   always_ff @(posedge i_clk) begin
     if (fill_install) begin
-      tag_r[lookup_set][install_way] <= lookup_tag;
+      tag_r[fill_set][install_way] <= fill_tag;
     end
   end
 
@@ -455,13 +469,13 @@ module cws_lsu_l1
     a4_nxt.slot = fill_head_r;
     a4_nxt.mshr = fill_mshr;
     if (fill_active) begin
-      a4_nxt.row = {lookup_set, install_way};
+      a4_nxt.row = {fill_set, install_way};
       a4_nxt.result.entry = mshr_target_r[fill_mshr][fill_sent_r].entry;
       a4_nxt.result.lanes = mshr_target_r[fill_mshr][fill_sent_r].lanes;
       a4_nxt.result.error = fill_error_r[fill_head_r];
-      a4_nxt.result.line = lookup_line;
+      a4_nxt.result.line = fill_line;
     end else begin
-      a4_nxt.row = {lookup_set, match_way};
+      a4_nxt.row = {access_set, match_way};
       a4_nxt.result.entry = i_access.entry;
       a4_nxt.result.lanes = i_access.lanes;
       a4_nxt.result.error = 1'b0;
@@ -605,8 +619,12 @@ module cws_lsu_l1
   else $error("cws_lsu_l1: a live MSHR holds no target or too many");
 
   a_no_copy_twice :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(way_match))
-  else $error("cws_lsu_l1: line %h held twice in set %0d", lookup_line, lookup_set);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      way_match
+  ) && $onehot0(
+      fill_way_match
+  ))
+  else $error("cws_lsu_l1: a line is held twice in its set");
 `endif
 
 endmodule

@@ -13,6 +13,7 @@ module cws_lsu_memq
     input  logic                      i_clk,
     input  logic                      i_rst_n,
     // Requests from A3
+    input  logic                      i_capture,
     input  logic                      i_push,
     input  mem_req_t                  i_push_req,
     output logic                      o_room,
@@ -56,9 +57,12 @@ module cws_lsu_memq
   assign o_mem_req = entry_r[head_r];
   assign pop = o_mem_req_valid && i_mem_req_ready;
 
-  // Entries are not reset. Each is read only after a push wrote it.
+  // The tail entry takes the payload of every access in A3 while there is
+  // room, before A3 has decided, and a push only moves the tail past it.
+  // This keeps the lookup off the enables of the wide entries. Entries are
+  // not reset, and each is read only after a push.
   always_ff @(posedge i_clk) begin
-    if (i_push) begin
+    if (i_capture && o_room) begin
       entry_r[tail_r] <= i_push_req;
     end
   end
@@ -97,6 +101,10 @@ module cws_lsu_memq
   a_push_with_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> o_room)
   else $error("cws_lsu_memq: push into a full queue");
+
+  a_push_captured :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> i_capture)
+  else $error("cws_lsu_memq: push of a request that was not captured");
 
   a_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= COUNT_W'(MEMQ_ENTRIES))

@@ -233,7 +233,7 @@ package cws_l1_ref_pkg;
                 info.evicted = 1;
               end
             end
-            valid[s][way]   = 1;
+            valid[s][way] = 1;
             line_of[s][way] = mshr_line[m];
             a4_next.install = 1;
             a4_next.set = s;

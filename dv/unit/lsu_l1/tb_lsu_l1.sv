@@ -65,6 +65,7 @@ module tb_lsu_l1;
   logic                             access_valid;
   logic                             access_ready;
   lsu_line_access_t                 access;
+  logic                             memq_capture;
   logic                             memq_push;
   mem_req_t                         memq_req;
   logic                             memq_room;
@@ -95,6 +96,7 @@ module tb_lsu_l1;
       .i_access_valid     (access_valid),
       .o_access_ready     (access_ready),
       .i_access           (access),
+      .o_memq_capture     (memq_capture),
       .o_memq_push        (memq_push),
       .o_memq_req         (memq_req),
       .i_memq_room        (memq_room),
@@ -155,6 +157,7 @@ module tb_lsu_l1;
   bit                           draining;
   bit                           access_taken;
   bit                           next_valid_seen;
+  int                           fills_at_start;
   logic             [PMT_W-1:0] next_entry_seen;
   int                           held_cycles;
   int                           store_percent;
@@ -398,6 +401,15 @@ module tb_lsu_l1;
       error($sformatf("access ready %b, expected %b", access_ready, exp.access_ready));
     if (fill_room !== exp.fill_room)
       error($sformatf("fill room %b, expected %b", fill_room, exp.fill_room));
+    if (memq_push && !memq_capture) error("memory queue push without a capture");
+    if (memq_capture !== (access_valid && (fills_at_start == 0))) begin
+      error($sformatf(
+            "memory queue capture %b with an access %b and %0d fills waiting",
+            memq_capture,
+            access_valid,
+            fills_at_start
+            ));
+    end
     if (memq_push !== exp.memq_push) begin
       error($sformatf("memory queue push %b, expected %b", memq_push, exp.memq_push));
     end else if (exp.memq_push && (memq_req !== exp.memq_req)) begin
@@ -613,6 +625,7 @@ module tb_lsu_l1;
       in.fill_mshr = int'(fill_mshr);
       in.fill_error = fill_error;
       in.fill_data = fill_data;
+      fills_at_start = model.fill_mshr.size();
       model.cycle(in, exp);
       compare(exp);
       count_cover(model.info);
