@@ -79,6 +79,7 @@ module cws_lsu
   logic                               access_valid;
   logic                               access_ready;
   lsu_line_access_t                   access;
+  logic                               memq_capture;
   logic                               memq_push;
   mem_req_t                           memq_req;
   logic                               memq_room;
@@ -89,6 +90,8 @@ module cws_lsu
   logic                               fill_room;
   logic                               pass_valid;
   lsu_pass_t                          pass;
+  logic                               line_next_valid;
+  logic               [    PMT_W-1:0] line_next_entry;
   logic                               line_valid;
   lsu_line_result_t                   line;
   logic               [LINE_BITS-1:0] line_data;
@@ -171,6 +174,7 @@ module cws_lsu
       .i_access_valid     (access_valid),
       .o_access_ready     (access_ready),
       .i_access           (access),
+      .o_memq_capture     (memq_capture),
       .o_memq_push        (memq_push),
       .o_memq_req         (memq_req),
       .i_memq_room        (memq_room),
@@ -181,6 +185,8 @@ module cws_lsu
       .o_fill_room        (fill_room),
       .o_pass_valid       (pass_valid),
       .o_pass             (pass),
+      .o_line_next_valid  (line_next_valid),
+      .o_line_next_entry  (line_next_entry),
       .o_line_valid       (line_valid),
       .o_line             (line),
       .o_line_data        (line_data),
@@ -195,6 +201,7 @@ module cws_lsu
   cws_lsu_memq u_memq (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
+      .i_capture       (memq_capture),
       .i_push          (memq_push),
       .i_push_req      (memq_req),
       .o_room          (memq_room),
@@ -230,6 +237,8 @@ module cws_lsu
       .i_shared_done_entry(shared_done_entry),
       .i_pass_valid       (pass_valid),
       .i_pass             (pass),
+      .i_line_next_valid  (line_next_valid),
+      .i_line_next_entry  (line_next_entry),
       .i_line_valid       (line_valid),
       .i_line             (line),
       .i_line_data        (line_data),

@@ -65,6 +65,7 @@ module tb_lsu_l1;
   logic                             access_valid;
   logic                             access_ready;
   lsu_line_access_t                 access;
+  logic                             memq_capture;
   logic                             memq_push;
   mem_req_t                         memq_req;
   logic                             memq_room;
@@ -75,6 +76,8 @@ module tb_lsu_l1;
   logic                             fill_room;
   logic                             pass_valid;
   lsu_pass_t                        pass;
+  logic                             line_next_valid;
+  logic             [    PMT_W-1:0] line_next_entry;
   logic                             line_valid;
   lsu_line_result_t                 line;
   logic             [LINE_BITS-1:0] line_data;
@@ -93,6 +96,7 @@ module tb_lsu_l1;
       .i_access_valid     (access_valid),
       .o_access_ready     (access_ready),
       .i_access           (access),
+      .o_memq_capture     (memq_capture),
       .o_memq_push        (memq_push),
       .o_memq_req         (memq_req),
       .i_memq_room        (memq_room),
@@ -103,6 +107,8 @@ module tb_lsu_l1;
       .o_fill_room        (fill_room),
       .o_pass_valid       (pass_valid),
       .o_pass             (pass),
+      .o_line_next_valid  (line_next_valid),
+      .o_line_next_entry  (line_next_entry),
       .o_line_valid       (line_valid),
       .o_line             (line),
       .o_line_data        (line_data),
@@ -139,22 +145,25 @@ module tb_lsu_l1;
     bit                   passed;
   } load_t;
 
-  bit               entry_busy     [PMT_ENTRIES];
-  int               entry_accesses [PMT_ENTRIES];
-  int               entry_loads    [PMT_ENTRIES];
-  load_t            loads          [logic         [KEY_W-1:0]];
+  bit                           entry_busy      [PMT_ENTRIES];
+  int                           entry_accesses  [PMT_ENTRIES];
+  int                           entry_loads     [PMT_ENTRIES];
+  load_t                        loads           [logic         [KEY_W-1:0]];
 
   // Stimulus
-  lsu_line_access_t todo           [          $];
-  pool_e            pool;
-  line_addr_t       pool_lines     [          $];
-  bit               draining;
-  bit               access_taken;
-  int               held_cycles;
-  int               store_percent;
-  int               bypass_percent;
-  int               long_percent;
-  int               room_percent;
+  lsu_line_access_t             todo            [          $];
+  pool_e                        pool;
+  line_addr_t                   pool_lines      [          $];
+  bit                           draining;
+  bit                           access_taken;
+  bit                           next_valid_seen;
+  int                           fills_at_start;
+  logic             [PMT_W-1:0] next_entry_seen;
+  int                           held_cycles;
+  int                           store_percent;
+  int                           bypass_percent;
+  int                           long_percent;
+  int                           room_percent;
 
   // Helpers
 
@@ -323,6 +332,7 @@ module tb_lsu_l1;
     for (int e = 0; e < PMT_ENTRIES; e++) entry_busy[e] = 1'b0;
     for (int m = 0; m < NUM_MSHRS; m++) read_open[m] = 1'b0;
     held_cycles = 0;
+    next_valid_seen = 1'b0;
     model.reset();
   endfunction
 
@@ -391,6 +401,15 @@ module tb_lsu_l1;
       error($sformatf("access ready %b, expected %b", access_ready, exp.access_ready));
     if (fill_room !== exp.fill_room)
       error($sformatf("fill room %b, expected %b", fill_room, exp.fill_room));
+    if (memq_push && !memq_capture) error("memory queue push without a capture");
+    if (memq_capture !== (access_valid && (fills_at_start == 0))) begin
+      error($sformatf(
+            "memory queue capture %b with an access %b and %0d fills waiting",
+            memq_capture,
+            access_valid,
+            fills_at_start
+            ));
+    end
     if (memq_push !== exp.memq_push) begin
       error($sformatf("memory queue push %b, expected %b", memq_push, exp.memq_push));
     end else if (exp.memq_push && (memq_req !== exp.memq_req)) begin
@@ -524,6 +543,19 @@ module tb_lsu_l1;
       end
     end
 
+    // A4 announces the entry of the next cycle's A5 output
+    if (line_valid !== next_valid_seen || (line_valid && line.entry !== next_entry_seen)) begin
+      error($sformatf(
+            "A5 output %b for entry %0d, announced %b for entry %0d",
+            line_valid,
+            line.entry,
+            next_valid_seen,
+            next_entry_seen
+            ));
+    end
+    next_valid_seen = line_next_valid;
+    next_entry_seen = line_next_entry;
+
     // A5 output: exactly one for each load line access
     if (line_valid) begin
       logic [KEY_W-1:0] key = key_of(line.entry, line.line);
@@ -593,6 +625,7 @@ module tb_lsu_l1;
       in.fill_mshr = int'(fill_mshr);
       in.fill_error = fill_error;
       in.fill_data = fill_data;
+      fills_at_start = model.fill_mshr.size();
       model.cycle(in, exp);
       compare(exp);
       count_cover(model.info);
