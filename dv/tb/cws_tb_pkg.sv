@@ -4,6 +4,10 @@ package cws_tb_pkg;
   import cws_pkg::*;
   import cws_ref_model_pkg::*;
 
+  // ID register of release 1.0, as the interface specification gives it.
+  // The reset test compares against this value, not the RTL's constant.
+  localparam logic [31:0] SPEC_BLOCK_ID = 32'h4357_5310;
+
   // Random numbers
   // Every model draws from its own generator so both simulators see the
   // same stream for one seed.

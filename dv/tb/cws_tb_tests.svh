@@ -1119,7 +1119,7 @@ task automatic test_reset_mid();
   force_fill = 1'b0;
   penable <= 1'b1;
   #1;
-  if (pready !== 1'b1 || pslverr !== 1'b0 || prdata !== BLOCK_ID)
+  if (pready !== 1'b1 || pslverr !== 1'b0 || prdata !== SPEC_BLOCK_ID)
     fail($sformatf(
          "reset: APB read of ID right after reset gave %08h ready %b error %b",
          prdata,
