@@ -13,6 +13,7 @@ table=${MUTANT_TABLE:-mutants/mutants.tsv}
 waivers=mutants/waivers.txt
 stack_tests=dv/tests/tests.txt
 barrier_tests=dv/tests/tests_barrier.txt
+lsu_tests=dv/lsu/tests.txt
 out=${BUILD_DIR:-build/mutants}
 limit=${MUTANT_TIMEOUT:-300}
 seed=1
@@ -75,19 +76,27 @@ run_one() {
       ;;
     *)
       # A top-level test runs in the stack build, or in the barrier build
-      # when only the barrier build lists it
+      # when only the barrier build lists it. A test of the load-store
+      # unit's list runs in its standalone testbench at the full size.
       top=tb_top
       if [[ -f $stack_tests ]] && grep -qE "^$test([[:space:]]|$)" "$stack_tests"; then
         build=stack
       elif [[ -f $barrier_tests ]] && grep -qE "^$test([[:space:]]|$)" "$barrier_tests"; then
         build=barrier
         defines=+define+CWS_DIV_BARRIER
+      elif [[ -f $lsu_tests ]] && grep -qE "^$test([[:space:]]|$)" "$lsu_tests"; then
+        build=lsu
+        top=tb_lsu
       else
-        echo "not run: $test is listed in neither $stack_tests nor $barrier_tests"
+        echo "not run: $test is listed in none of $stack_tests, $barrier_tests and $lsu_tests"
         return
       fi
       sed -E "s#(^|[+ ])rtl/#\1$dir/rtl/#" "rtl/cws_$build.f" >"$dir/$build.f"
-      printf -- '-f %s\n' "$dir/$build.f" dv/tb/files.f >"$list"
+      if [[ $build == lsu ]]; then
+        printf -- '-f %s\n' "$dir/$build.f" dv/lsu/files.f >"$list"
+      else
+        printf -- '-f %s\n' "$dir/$build.f" dv/tb/files.f >"$list"
+      fi
       ;;
   esac
 
