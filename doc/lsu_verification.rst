@@ -293,3 +293,181 @@ Running
 divergence builds. The first test of each standalone list runs again under
 the simulator. A failing test listed in ``dv/tests/known_issues.txt`` does
 not fail the run.
+
+Planted bugs
+------------
+
+``make mutants`` applies each row of ``mutants/mutants.tsv`` to a copy of
+``rtl/`` and runs the one test that the row names, at seed 1 under the
+simulator. A row names either a unit testbench (``tb_lsu_agu`` and so on) or
+a test of ``dv/lsu/tests.txt``, which then runs in ``tb_lsu`` at the full
+size. A bug is caught when the test fails on a check, an assertion or a
+cycle watchdog. A build error, a line that has moved away or a wall-clock
+time-out is never counted as caught. These are deliberate test bugs and are
+never part of the design.
+
+The rows were drawn by ``mutants/draw.sh`` from the unit's files, and half
+of each draw is control logic by the script's own classes. Each unit's rows
+joined the table once that unit's own tests first passed. The rows m40 to
+m52 were drawn with the front units, at most three a unit. The rows m53 to
+m66 were drawn later, at most four a unit for the L1 and the PMT and at most
+three for the memory request queue, the unit's top and the skid buffer,
+which gave the skid buffer its second row. The results below come from one
+run of m40 to m66, and every named test passed on the unchanged RTL under
+the simulator in the same tree.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 15 38 18 22
+
+   * - Bug
+     - Unit
+     - Change
+     - Test
+     - Result
+   * - m40
+     - shared
+     - The replay flag is raised on a micro-op's first access too, and
+       while a started micro-op is held.
+     - ``tb_lsu_shared``
+     - Caught, replay expected low
+   * - m41
+     - shared
+     - A bank takes the bytes of lanes that it does not serve in this pass.
+     - ``tb_lsu_shared``
+     - Caught, wrong load bytes
+   * - m43
+     - apb_regs
+     - A write to a read-only register or with partial strobes raises
+       PSLVERR only when its address is also unaligned.
+     - ``tb_lsu_apb_regs``
+     - Caught, PSLVERR missing on a write to ``ID``
+   * - m44
+     - apb_regs
+     - Every mapped register decodes as read-only.
+     - ``tb_lsu_apb_regs``
+     - Caught, PSLVERR on ``INVALIDATE``
+   * - m45
+     - coalesce
+     - The line of the lowest remaining lane always comes out as 0.
+     - ``tb_lsu_coalesce``
+     - Caught, wrong release
+   * - m46
+     - apb_regs
+     - A first error no longer sets ``ERR_STATUS.VALID``.
+     - ``tb_lsu_apb_regs``
+     - Caught, ``ERR_COUNT`` and ``ERR_STATUS`` reads
+   * - m47
+     - coalesce
+     - The access buffer pops whenever an access is offered.
+     - ``tb_lsu_coalesce``
+     - Caught, buffered access not offered
+   * - m48
+     - agu
+     - An unknown opcode with an empty mask records no cause.
+     - ``tb_lsu_agu``
+     - Caught, fault record
+   * - m49
+     - agu
+     - Every micro-op with a known opcode is recorded as faulted.
+     - ``tb_lsu_agu``
+     - Caught, PMT record
+   * - m50
+     - agu
+     - Cause OPCODE is given to known opcodes, and unknown ones get the
+       address causes.
+     - ``tb_lsu_agu``
+     - Caught, fault cause
+   * - m51
+     - skid
+     - Ready stays high with both entries full.
+     - ``tb_lsu_agu``
+     - Caught, ready with two buffered
+   * - m52
+     - shared
+     - The started flag is inverted after each access.
+     - ``tb_lsu_shared``
+     - Caught, done expected low
+   * - m53
+     - l1
+     - An allocated MSHR never becomes live, so MSHR 0 is reused.
+     - ``lsu_mshr_limit``
+     - Caught, read id reused before its answer
+   * - m54
+     - l1
+     - A hit is accepted only when it also merges, so hits never leave A3.
+     - ``lsu_hit_under_miss``
+     - Caught by the idle watchdog
+   * - m55
+     - l1
+     - A fill never closes its MSHR, so a load can merge into it after the
+       fill has passed.
+     - ``lsu_merge_after_fill``
+     - Caught by the idle watchdog, the merged load never returns
+   * - m56
+     - l1
+     - Every lookup allocates an MSHR and pushes a read.
+     - ``lsu_coalesced``
+     - Caught, memory request with no micro-op in flight
+   * - m57
+     - pmt
+     - Every line at A5 writes cause MEM_READ and its own line into the
+       error record of every entry that holds no error yet.
+     - ``lsu_mem_errors``
+     - Caught, cause MEM_READ on a store whose write failed
+   * - m58
+     - pmt
+     - Every result taken frees every entry, and the entry named by the
+       completion FIFO's head is freed in every cycle.
+     - ``lsu_result_port_held``
+     - Caught, result changed before it was taken
+   * - m59
+     - pmt
+     - The completion FIFO pushes when no entry is complete.
+     - ``lsu_smoke``
+     - Caught, result that matches no micro-op
+   * - m60
+     - pmt
+     - A new entry starts as if its last access had left A2.
+     - ``lsu_store_completion``
+     - Caught by the idle watchdog
+   * - m61
+     - memq
+     - The request queue reports room only when it is full.
+     - ``lsu_response_independence``
+     - Caught by the read watchdog, no read is ever sent
+   * - m62
+     - memq
+     - The tail pointer stays on entry 0.
+     - ``lsu_response_independence``
+     - Caught, read of a line that no load needs
+   * - m63
+     - skid
+     - The buffer offers an entry only when it is empty.
+     - ``tb_lsu_agu``
+     - Caught, PMT record and micro-op valid
+   * - m64
+     - memq
+     - The head pointer stays on entry 0.
+     - ``lsu_perf_memory_requests``
+     - Caught, the first write sent again
+   * - m65
+     - top
+     - The shared split also takes global micro-ops, and a stale shared
+       one while none is offered.
+     - ``lsu_smoke``
+     - Caught, unknown value in a load lane
+   * - m66
+     - top
+     - The global split also takes shared micro-ops, and a stale global
+       one while none is offered.
+     - ``lsu_coalesced``
+     - Caught by the idle watchdog
+
+In m54, m55, m60, m61 and m66 the testbench's own checks see only the hang.
+In m54, m55 and m66 the RTL's assertions name the fault first (for m55, an
+MSHR freed while it was not closed), and in m60 and m61 no assertion fires.
+In m57 the run showed the fault only on stores whose write failed, with
+cause MEM_READ and the wrong ``ERR_ADDR``. The unit testbench
+``tb_lsu_l1`` is named by no row, because the L1's rows each name the test
+of the standalone list that aims at the changed behaviour.
