@@ -309,11 +309,11 @@ never part of the design.
 The rows were drawn by ``mutants/draw.sh`` from the unit's files, and half
 of each draw is control logic by the script's own classes. The rows m40 to
 m52 were drawn with the front units, at most three a unit. The rows m53 to
-m66 were drawn once the standalone tests passed, at most four a unit for the
-L1 and the PMT and at most three for the memory request queue, the unit's
-top and the skid buffer, which gave the skid buffer its second row. The results below come from one
-run of m40 to m66, and every named test passed on the unchanged RTL under
-the simulator in the same tree.
+m66 were drawn once the standalone tests they name passed, at most four a
+unit for the L1 and the PMT and at most three for the memory request queue,
+the unit's top and the skid buffer, which gave the skid buffer its second
+row. The results below come from one run of m40 to m66, and every named test
+passed on the unchanged RTL under the simulator in the same tree.
 
 .. list-table::
    :header-rows: 1
