@@ -224,4 +224,50 @@ module cws_lsu_env_props
   );
 `endif
 
+`ifdef CWS_LSU_PROOF_MSHR
+  cws_lsu_mshr_props u_mshr (
+      .i_clk        (i_clk),
+      .i_rst_n      (rst_n),
+      .allocate     (u_lsu.u_l1.allocate),
+      .merge        (u_lsu.u_l1.merge),
+      .free_mshr    (u_lsu.u_l1.free_mshr),
+      .open_mshr    (u_lsu.u_l1.open_mshr),
+      .i_access     (u_lsu.u_l1.i_access),
+      .fill_active  (u_lsu.u_l1.fill_active),
+      .fill_first   (u_lsu.u_l1.fill_first),
+      .fill_mshr    (u_lsu.u_l1.fill_mshr),
+      .a5_valid_r   (u_lsu.u_l1.a5_valid_r),
+      .a5_fill_r    (u_lsu.u_l1.a5_fill_r),
+      .a5_mshr_r    (u_lsu.u_l1.a5_mshr_r),
+      .a5_result_r  (u_lsu.u_l1.a5_result_r),
+      .mshr_live_r  (u_lsu.u_l1.mshr_live_r),
+      .mshr_stale_r (u_lsu.u_l1.mshr_stale_r),
+      .mshr_bypass_r(u_lsu.u_l1.mshr_bypass_r),
+      .mshr_closed_r(u_lsu.u_l1.mshr_closed_r),
+      .mshr_line_r  (u_lsu.u_l1.mshr_line_r),
+      .busy_r       (u_lsu.u_pmt.busy_r),
+      .pending_r    (u_lsu.u_pmt.pending_r)
+  );
+`endif
+
+`ifdef CWS_LSU_PROOF_FILL
+  cws_lsu_fill_props u_fill (
+      .i_clk       (i_clk),
+      .i_rst_n     (rst_n),
+      .i_l1_enable (u_lsu.u_l1.i_l1_enable),
+      .i_invalidate(u_lsu.u_l1.i_invalidate),
+      .allocate    (u_lsu.u_l1.allocate),
+      .store       (u_lsu.u_l1.store),
+      .free_mshr   (u_lsu.u_l1.free_mshr),
+      .i_access    (u_lsu.u_l1.i_access),
+      .fill_active (u_lsu.u_l1.fill_active),
+      .fill_first  (u_lsu.u_l1.fill_first),
+      .fill_mshr   (u_lsu.u_l1.fill_mshr),
+      .i_resp_take (mem_resp_take),
+      .i_resp      (i_mem_resp),
+      .valid_r     (u_lsu.u_l1.valid_r),
+      .tag_r       (u_lsu.u_l1.tag_r)
+  );
+`endif
+
 endmodule

@@ -27,7 +27,9 @@ FORMAL_PROOFS := \
   read_order.eligible \
   read_order.reads \
   read_order.cover \
-  lsu_results
+  lsu_results \
+  lsu_mshr \
+  lsu_fill
 
 formal_file = $(firstword $(subst ., ,$(1)))
 formal_task = $(word 2,$(subst ., ,$(1)))

@@ -1,0 +1,33 @@
+# Load-store unit results: one result for every accepted micro-op and none
+# for any other, proved by induction together with the completion FIFO's
+# invariants
+[options]
+mode bmc
+depth 12
+timeout 540
+
+[engines]
+smtbmc yices
+
+# Flattening before the proof lets the data paths drop out of the model,
+# since no check reads them.
+[script]
+read_slang -D CWS_SIZE_PROOF -D CWS_LSU_PROOF_FILL cws_pkg.sv cws_lsu_pkg.sv cws_sram_1rw.sv cws_lsu_skid.sv cws_lsu_agu.sv cws_lsu_coalesce.sv cws_lsu_shared.sv cws_lsu_l1.sv cws_lsu_memq.sv cws_lsu_pmt.sv cws_lsu_apb_regs.sv cws_lsu.sv cws_lsu_fill_props.sv cws_lsu_env_props.sv --top cws_lsu_env_props
+prep -flatten -top cws_lsu_env_props
+opt_clean
+
+[files]
+rtl/cws_pkg.sv
+rtl/lsu/cws_lsu_pkg.sv
+rtl/cws_sram_1rw.sv
+rtl/lsu/cws_lsu_skid.sv
+rtl/lsu/cws_lsu_agu.sv
+rtl/lsu/cws_lsu_coalesce.sv
+rtl/lsu/cws_lsu_shared.sv
+rtl/lsu/cws_lsu_l1.sv
+rtl/lsu/cws_lsu_memq.sv
+rtl/lsu/cws_lsu_pmt.sv
+rtl/lsu/cws_lsu_apb_regs.sv
+rtl/lsu/cws_lsu.sv
+formal/cws_lsu_fill_props.sv
+formal/cws_lsu_env_props.sv
