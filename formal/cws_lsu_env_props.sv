@@ -225,6 +225,7 @@ module cws_lsu_env_props
 `endif
 
 `ifdef CWS_LSU_PROOF_MSHR
+  // The fill proof rests on the MSHR proof's invariants too
   cws_lsu_mshr_props u_mshr (
       .i_clk        (i_clk),
       .i_rst_n      (rst_n),
@@ -245,6 +246,24 @@ module cws_lsu_env_props
       .mshr_bypass_r(u_lsu.u_l1.mshr_bypass_r),
       .mshr_closed_r(u_lsu.u_l1.mshr_closed_r),
       .mshr_line_r  (u_lsu.u_l1.mshr_line_r),
+      .mshr_count_r (u_lsu.u_l1.mshr_count_r),
+      .mshr_target_r(u_lsu.u_l1.mshr_target_r),
+      .fill_mshr_r  (u_lsu.u_l1.fill_mshr_r),
+      .fill_head_r  (u_lsu.u_l1.fill_head_r),
+      .fill_tail_r  (u_lsu.u_l1.fill_tail_r),
+      .fill_count_r (u_lsu.u_l1.fill_count_r),
+      .fill_sent_r  (u_lsu.u_l1.fill_sent_r),
+      .a4_valid_r   (u_lsu.u_l1.a4_valid_r),
+      .a4_fill      (u_lsu.u_l1.a4_r.fill),
+      .a4_last      (u_lsu.u_l1.a4_r.last),
+      .a4_mshr      (u_lsu.u_l1.a4_r.mshr),
+      .a4_result    (u_lsu.u_l1.a4_r.result),
+      .a5_last_r    (u_lsu.u_l1.a5_last_r),
+      .memq_entry_r (u_lsu.u_memq.entry_r),
+      .memq_head_r  (u_lsu.u_memq.head_r),
+      .memq_tail_r  (u_lsu.u_memq.tail_r),
+      .memq_count_r (u_lsu.u_memq.count_r),
+      .read_open_r  (read_open_r),
       .busy_r       (u_lsu.u_pmt.busy_r),
       .pending_r    (u_lsu.u_pmt.pending_r)
   );
@@ -266,7 +285,16 @@ module cws_lsu_env_props
       .i_resp_take (mem_resp_take),
       .i_resp      (i_mem_resp),
       .valid_r     (u_lsu.u_l1.valid_r),
-      .tag_r       (u_lsu.u_l1.tag_r)
+      .tag_r       (u_lsu.u_l1.tag_r),
+      .mshr_live_r  (u_lsu.u_l1.mshr_live_r),
+      .mshr_stale_r (u_lsu.u_l1.mshr_stale_r),
+      .mshr_bypass_r(u_lsu.u_l1.mshr_bypass_r),
+      .mshr_line_r  (u_lsu.u_l1.mshr_line_r),
+      .fill_mshr_r  (u_lsu.u_l1.fill_mshr_r),
+      .fill_error_r (u_lsu.u_l1.fill_error_r),
+      .fill_line_r  (u_lsu.u_l1.fill_line_r),
+      .fill_head_r  (u_lsu.u_l1.fill_head_r),
+      .fill_count_r (u_lsu.u_l1.fill_count_r)
   );
 `endif
 

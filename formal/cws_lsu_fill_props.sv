@@ -23,12 +23,23 @@ module cws_lsu_fill_props
     input mem_resp_t                                            i_resp,
     // Tags and valid bits
     input logic             [  L1_SETS-1:0][L1_WAYS-1:0]        valid_r,
-    input logic             [  L1_SETS-1:0][L1_WAYS-1:0][TAG_W-1:0] tag_r
+    input logic             [  L1_SETS-1:0][L1_WAYS-1:0][TAG_W-1:0] tag_r,
+    // MSHRs and fill buffer
+    input logic             [NUM_MSHRS-1:0]                     mshr_live_r,
+    input logic             [NUM_MSHRS-1:0]                     mshr_stale_r,
+    input logic             [NUM_MSHRS-1:0]                     mshr_bypass_r,
+    input logic             [NUM_MSHRS-1:0][LINE_ADDR_W-1:0]    mshr_line_r,
+    input logic             [FILL_ENTRIES-1:0][MSHR_W-1:0]      fill_mshr_r,
+    input logic             [FILL_ENTRIES-1:0]                  fill_error_r,
+    input logic             [FILL_ENTRIES-1:0][LINE_ADDR_W-1:0] fill_line_r,
+    input logic             [$clog2(FILL_ENTRIES)-1:0]          fill_head_r,
+    input logic             [$clog2(FILL_ENTRIES+1)-1:0]        fill_count_r
 );
 
   // Each MSHR's line and what befell it since its allocation
   // Stale covers a store to the line, an invalidate and a bypass load, old
-  // only a store to the line.
+  // only a store to the line. Error is the flag of the MSHR's read
+  // response.
   logic [NUM_MSHRS-1:0][LINE_ADDR_W-1:0] line_r;
   logic [NUM_MSHRS-1:0]                  stale_r;
   logic [NUM_MSHRS-1:0]                  bypass_r;
@@ -50,8 +61,8 @@ module cws_lsu_fill_props
         if (store && (i_access.line == line_r[m])) begin
           old_r[m] <= 1'b1;
         end
-        if (i_resp_take && !i_resp.write && i_resp.error && (i_resp.id == MEM_ID_W'(m))) begin
-          error_r[m] <= 1'b1;
+        if (i_resp_take && !i_resp.write && (i_resp.id == MEM_ID_W'(m))) begin
+          error_r[m] <= i_resp.error;
         end
       end
     end
@@ -135,5 +146,83 @@ module cws_lsu_fill_props
       assert property (@(posedge i_clk) disable iff (!i_rst_n) !valid_r[s][w] || fresh[s][w]);
     end
   end
+
+  // Strengthening invariants
+  // A live MSHR's record and every fill waiting in the fill buffer agree
+  // with the history above, and no set holds a line twice.
+  localparam int FILL_COUNT_W = $clog2(FILL_ENTRIES + 1);
+
+  logic mshr_ok;
+  logic buffer_ok;
+  logic [L1_SETS-1:0] once_ok;
+
+  always_comb begin
+    mshr_ok = 1'b1;
+    for (int m = 0; m < NUM_MSHRS; m++) begin
+      if (mshr_live_r[m] && ((line_r[m] != mshr_line_r[m]) || (stale_r[m] != mshr_stale_r[m])
+          || (bypass_r[m] != mshr_bypass_r[m]))) begin
+        mshr_ok = 1'b0;
+      end
+      if (mshr_live_r[m] && old_r[m] && !stale_r[m]) begin
+        mshr_ok = 1'b0;
+      end
+    end
+    buffer_ok = 1'b1;
+    for (int j = 0; j < FILL_ENTRIES; j++) begin
+      if ((FILL_COUNT_W'((j + FILL_ENTRIES - int'(fill_head_r)) % FILL_ENTRIES) < fill_count_r)
+          && ((fill_error_r[j] != error_r[fill_mshr_r[j]])
+              || (fill_line_r[j] != mshr_line_r[fill_mshr_r[j]]))) begin
+        buffer_ok = 1'b0;
+      end
+    end
+    for (int s = 0; s < L1_SETS; s++) begin
+      once_ok[s] = 1'b1;
+      for (int w = 0; w < L1_WAYS; w++) begin
+        for (int v = w + 1; v < L1_WAYS; v++) begin
+          if (valid_r[s][w] && valid_r[s][v] && (tag_r[s][w] == tag_r[s][v])) begin
+            once_ok[s] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  p_mshr_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mshr_ok);
+
+  p_fill_buffer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) buffer_ok);
+
+  p_line_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) once_ok == '1);
+
+`ifdef CWS_LSU_PROOF_COVER
+  // Each reason to drop a fill reaches the lookup, an install replaces a
+  // valid line, and a store clears one
+  logic fill_lookup;
+  logic set_full;
+
+  assign fill_lookup = fill_active && fill_first;
+  assign set_full = (valid_past_r[install_line_r[SET_W-1:0]] == '1);
+
+  c_fill_stale :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      fill_lookup && stale_r[fill_mshr] && !bypass_r[fill_mshr]);
+
+  c_fill_bypass :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) fill_lookup && bypass_r[fill_mshr]);
+
+  c_fill_error :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) fill_lookup && error_r[fill_mshr]);
+
+  c_fill_disabled :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) fill_lookup && !i_l1_enable);
+
+  c_replace :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) may_install_r && set_full && (installed != '0));
+
+  c_store_clears :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) stored != '0);
+`endif
 
 endmodule

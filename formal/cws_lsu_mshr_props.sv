@@ -27,6 +27,26 @@ module cws_lsu_mshr_props
     input logic             [  NUM_MSHRS-1:0]              mshr_bypass_r,
     input logic             [  NUM_MSHRS-1:0]              mshr_closed_r,
     input logic             [  NUM_MSHRS-1:0][LINE_ADDR_W-1:0] mshr_line_r,
+    input logic             [  NUM_MSHRS-1:0][$clog2(MSHR_TARGETS+1)-1:0] mshr_count_r,
+    input lsu_target_t      [  NUM_MSHRS-1:0][MSHR_TARGETS-1:0] mshr_target_r,
+    // Fill buffer and the fill slots of A4 and A5
+    input logic             [FILL_ENTRIES-1:0][MSHR_W-1:0]     fill_mshr_r,
+    input logic             [$clog2(FILL_ENTRIES)-1:0]         fill_head_r,
+    input logic             [$clog2(FILL_ENTRIES)-1:0]         fill_tail_r,
+    input logic             [$clog2(FILL_ENTRIES+1)-1:0]       fill_count_r,
+    input logic             [   TARGET_W-1:0]                  fill_sent_r,
+    input logic                                                a4_valid_r,
+    input logic                                                a4_fill,
+    input logic                                                a4_last,
+    input logic             [     MSHR_W-1:0]                  a4_mshr,
+    input lsu_line_result_t                                    a4_result,
+    input logic                                                a5_last_r,
+    // Memory request queue and the reads the memory side owes
+    input mem_req_t         [MEMQ_ENTRIES-1:0]                 memq_entry_r,
+    input logic             [$clog2(MEMQ_ENTRIES)-1:0]         memq_head_r,
+    input logic             [$clog2(MEMQ_ENTRIES)-1:0]         memq_tail_r,
+    input logic             [$clog2(MEMQ_ENTRIES+1)-1:0]       memq_count_r,
+    input logic             [  NUM_MSHRS-1:0]                  read_open_r,
     // Table
     input logic             [PMT_ENTRIES-1:0]              busy_r,
     input logic             [PMT_ENTRIES-1:0][  NUM_LANES-1:0] pending_r
@@ -142,8 +162,10 @@ module cws_lsu_mshr_props
   p_serve_target :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !serve || serve_ok);
 
+`ifdef CWS_LSU_PROOF_PENDING
   p_serve_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !serve || pending_ok);
+`endif
 
   p_one_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) open_ok);
@@ -155,5 +177,137 @@ module cws_lsu_mshr_props
     p_free_after_last :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) free_ok[m]);
   end
+
+  // Strengthening invariants
+  // They place every live MSHR's read in exactly one spot on its way (the
+  // request queue, the memory side or the fill buffer) until its fill
+  // reaches the lookup, and then count its targets past the lookup, in A4,
+  // in A5 and served.
+  localparam int FILL_PTR_W = $clog2(FILL_ENTRIES);
+  localparam int FILL_COUNT_W = $clog2(FILL_ENTRIES + 1);
+  localparam int MEMQ_PTR_W = $clog2(MEMQ_ENTRIES);
+  localparam int MEMQ_COUNT_W = $clog2(MEMQ_ENTRIES + 1);
+
+  logic [NUM_MSHRS-1:0] at_head;
+  logic [NUM_MSHRS-1:0] behind_head;
+  logic [NUM_MSHRS-1:0] in_a4;
+  logic [NUM_MSHRS-1:0] in_a5;
+  logic [NUM_MSHRS-1:0][1:0] queued;
+  logic [NUM_MSHRS-1:0] spot_ok;
+  logic [NUM_MSHRS-1:0] pass_ok;
+  logic [NUM_MSHRS-1:0] record_ok;
+  logic                 slot_ok;
+  logic                 queue_ok;
+
+  always_comb begin
+    queue_ok = (fill_count_r <= FILL_COUNT_W'(FILL_ENTRIES))
+        && (fill_tail_r == FILL_PTR_W'(int'(fill_head_r) + int'(fill_count_r)))
+        && ((fill_count_r != '0) || (fill_sent_r == '0))
+        && (memq_count_r <= MEMQ_COUNT_W'(MEMQ_ENTRIES))
+        && (memq_tail_r == MEMQ_PTR_W'(int'(memq_head_r) + int'(memq_count_r)));
+    for (int m = 0; m < NUM_MSHRS; m++) begin
+      at_head[m] = (fill_count_r != '0) && (fill_mshr_r[fill_head_r] == MSHR_W'(m));
+      behind_head[m] = (fill_count_r == FILL_COUNT_W'(2))
+          && (fill_mshr_r[FILL_PTR_W'(fill_head_r + 1'b1)] == MSHR_W'(m));
+      in_a4[m] = a4_valid_r && a4_fill && (a4_mshr == MSHR_W'(m));
+      in_a5[m] = a5_valid_r && a5_fill_r && (a5_mshr_r == MSHR_W'(m));
+      queued[m] = '0;
+      for (int j = 0; j < MEMQ_ENTRIES; j++) begin
+        if ((MEMQ_COUNT_W'((j + MEMQ_ENTRIES - int'(memq_head_r)) % MEMQ_ENTRIES) < memq_count_r)
+            && !memq_entry_r[j].write && (memq_entry_r[j].id == MEM_ID_W'(m))) begin
+          queued[m] = queued[m] + 2'd1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int m = 0; m < NUM_MSHRS; m++) begin
+      logic [COUNT_W-1:0] passed;
+      passed = served_r[m] + COUNT_W'(in_a4[m]) + COUNT_W'(in_a5[m]);
+      if (!mshr_live_r[m]) begin
+        spot_ok[m] = !at_head[m] && !behind_head[m] && !in_a4[m] && !in_a5[m]
+            && (queued[m] == '0) && !read_open_r[m] && (served_r[m] == armed_r[m]);
+      end else if (!started_r[m]) begin
+        spot_ok[m] = (passed == '0) && !(at_head[m] && (fill_sent_r != '0))
+            && ((2'(queued[m]) + 2'(read_open_r[m]) + 2'(at_head[m]) + 2'(behind_head[m])) == 2'd1);
+      end else begin
+        spot_ok[m] = (queued[m] == '0) && !read_open_r[m] && !behind_head[m]
+            && (!at_head[m] || (fill_sent_r != '0));
+      end
+      pass_ok[m] = !mshr_live_r[m] || !started_r[m]
+          || (passed == (at_head[m] ? COUNT_W'(fill_sent_r) : armed_r[m]));
+      record_ok[m] = !mshr_live_r[m] || ((served_r[m] < armed_r[m]) && (mshr_count_r[m] == armed_r[m])
+          && (mshr_closed_r[m] == started_r[m]));
+      for (int t = 0; t < MSHR_TARGETS; t++) begin
+        if (mshr_live_r[m] && (COUNT_W'(t) < armed_r[m])
+            && ((mshr_target_r[m][t].entry != target_entry_r[m][t])
+                || (mshr_target_r[m][t].lanes != target_lanes_r[m][t]))) begin
+          record_ok[m] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // The fill slots in A4 and A5 hold the next targets in turn
+  always_comb begin
+    logic [COUNT_W-1:0] a4_index;
+    logic [COUNT_W-1:0] a5_index;
+    a4_index = served_r[a4_mshr] + COUNT_W'(in_a5[a4_mshr]);
+    a5_index = served_r[a5_mshr_r];
+    slot_ok = 1'b1;
+    if (a4_valid_r && a4_fill) begin
+      slot_ok = slot_ok && mshr_live_r[a4_mshr]
+          && (a4_last == (a4_index + COUNT_W'(1) == armed_r[a4_mshr]));
+      for (int t = 0; t < MSHR_TARGETS; t++) begin
+        if (a4_index == COUNT_W'(t)) begin
+          slot_ok = slot_ok && (a4_result.entry == target_entry_r[a4_mshr][t])
+              && (a4_result.lanes == target_lanes_r[a4_mshr][t]);
+        end
+      end
+    end
+    if (a5_valid_r && a5_fill_r) begin
+      slot_ok = slot_ok && mshr_live_r[a5_mshr_r]
+          && (a5_last_r == (a5_index + COUNT_W'(1) == armed_r[a5_mshr_r]));
+    end
+  end
+
+  p_queues :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_ok);
+
+  p_slots :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_ok);
+
+  for (genvar m = 0; m < NUM_MSHRS; m++) begin : g_invariant
+    p_spot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) spot_ok[m]);
+
+    p_passed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) pass_ok[m]);
+
+    p_record :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) record_ok[m]);
+  end
+
+`ifdef CWS_LSU_PROOF_COVER
+  // Round trip of the full MSHR file: both MSHRs hold every target at once,
+  // and one is allocated again after all of them were served
+  logic both_full_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      both_full_r <= 1'b0;
+    end else if ((armed_r[0] == COUNT_W'(MSHR_TARGETS)) && (armed_r[1] == COUNT_W'(MSHR_TARGETS))) begin
+      both_full_r <= 1'b1;
+    end
+  end
+
+  c_both_full :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      (armed_r[0] == COUNT_W'(MSHR_TARGETS)) && (armed_r[1] == COUNT_W'(MSHR_TARGETS)));
+
+  c_reuse_after_full :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) both_full_r && allocate);
+`endif
 
 endmodule

@@ -96,14 +96,12 @@ module cws_lsu_results_props
     in_fifo = '0;
     fifo_ok = (fifo_count_r <= COUNT_W'(PMT_ENTRIES))
         && (fifo_tail_r == PMT_W'((int'(fifo_head_r) + int'(fifo_count_r)) % PMT_ENTRIES));
-    for (int i = 0; i < PMT_ENTRIES; i++) begin
-      if (COUNT_W'(i) < fifo_count_r) begin
-        logic [PMT_W-1:0] entry;
-        entry = fifo_r[(int'(fifo_head_r) + i) % PMT_ENTRIES];
-        if (in_fifo[entry] || !busy_r[entry] || !queued_r[entry]) begin
+    for (int j = 0; j < PMT_ENTRIES; j++) begin
+      if (COUNT_W'((j + PMT_ENTRIES - int'(fifo_head_r)) % PMT_ENTRIES) < fifo_count_r) begin
+        if (in_fifo[fifo_r[j]] || !busy_r[fifo_r[j]] || !queued_r[fifo_r[j]]) begin
           fifo_ok = 1'b0;
         end
-        in_fifo[entry] = 1'b1;
+        in_fifo[fifo_r[j]] = 1'b1;
       end
     end
     for (int e = 0; e < PMT_ENTRIES; e++) begin

@@ -28,8 +28,12 @@ FORMAL_PROOFS := \
   read_order.reads \
   read_order.cover \
   lsu_results \
-  lsu_mshr \
-  lsu_fill
+  lsu_mshr.prove \
+  lsu_mshr.trace \
+  lsu_mshr.cover \
+  lsu_fill.prove \
+  lsu_fill.trace \
+  lsu_fill.cover
 
 formal_file = $(firstword $(subst ., ,$(1)))
 formal_task = $(word 2,$(subst ., ,$(1)))

@@ -1,9 +1,24 @@
-# Load-store unit results: one result for every accepted micro-op and none
-# for any other, proved by induction together with the completion FIFO's
-# invariants
+# Load-store unit fills: a fill that is stale, a bypass or failed, or that
+# passes the lookup with the L1 disabled, installs nothing, and no valid line
+# is older than a store that has passed the lookup
+#
+# The prove task proves the properties by induction together with their
+# strengthening invariants and those of the MSHR proof. The trace task checks
+# them from reset to depth 13, so that a broken copy of the design ends with
+# a trace. The cover task shows that each reason to drop a fill reaches the
+# lookup, that an install replaces a valid line and that a store clears one.
+[tasks]
+prove
+trace
+cover
+
 [options]
-mode bmc
-depth 12
+prove: mode prove
+prove: depth 3
+trace: mode bmc
+trace: depth 13
+cover: mode cover
+cover: depth 16
 timeout 540
 
 [engines]
@@ -12,7 +27,9 @@ smtbmc yices
 # Flattening before the proof lets the data paths drop out of the model,
 # since no check reads them.
 [script]
-read_slang -D CWS_SIZE_PROOF -D CWS_LSU_PROOF_FILL cws_pkg.sv cws_lsu_pkg.sv cws_sram_1rw.sv cws_lsu_skid.sv cws_lsu_agu.sv cws_lsu_coalesce.sv cws_lsu_shared.sv cws_lsu_l1.sv cws_lsu_memq.sv cws_lsu_pmt.sv cws_lsu_apb_regs.sv cws_lsu.sv cws_lsu_fill_props.sv cws_lsu_env_props.sv --top cws_lsu_env_props
+prove: read_slang -D CWS_SIZE_PROOF -D CWS_LSU_PROOF_MSHR -D CWS_LSU_PROOF_FILL cws_pkg.sv cws_lsu_pkg.sv cws_sram_1rw.sv cws_lsu_skid.sv cws_lsu_agu.sv cws_lsu_coalesce.sv cws_lsu_shared.sv cws_lsu_l1.sv cws_lsu_memq.sv cws_lsu_pmt.sv cws_lsu_apb_regs.sv cws_lsu.sv cws_lsu_mshr_props.sv cws_lsu_fill_props.sv cws_lsu_env_props.sv --top cws_lsu_env_props
+trace: read_slang -D CWS_SIZE_PROOF -D CWS_LSU_PROOF_MSHR -D CWS_LSU_PROOF_FILL cws_pkg.sv cws_lsu_pkg.sv cws_sram_1rw.sv cws_lsu_skid.sv cws_lsu_agu.sv cws_lsu_coalesce.sv cws_lsu_shared.sv cws_lsu_l1.sv cws_lsu_memq.sv cws_lsu_pmt.sv cws_lsu_apb_regs.sv cws_lsu.sv cws_lsu_mshr_props.sv cws_lsu_fill_props.sv cws_lsu_env_props.sv --top cws_lsu_env_props
+cover: read_slang -D CWS_SIZE_PROOF -D CWS_LSU_PROOF_MSHR -D CWS_LSU_PROOF_FILL -D CWS_LSU_PROOF_COVER cws_pkg.sv cws_lsu_pkg.sv cws_sram_1rw.sv cws_lsu_skid.sv cws_lsu_agu.sv cws_lsu_coalesce.sv cws_lsu_shared.sv cws_lsu_l1.sv cws_lsu_memq.sv cws_lsu_pmt.sv cws_lsu_apb_regs.sv cws_lsu.sv cws_lsu_mshr_props.sv cws_lsu_fill_props.sv cws_lsu_env_props.sv --top cws_lsu_env_props
 prep -flatten -top cws_lsu_env_props
 opt_clean
 
@@ -29,5 +46,6 @@ rtl/lsu/cws_lsu_memq.sv
 rtl/lsu/cws_lsu_pmt.sv
 rtl/lsu/cws_lsu_apb_regs.sv
 rtl/lsu/cws_lsu.sv
+formal/cws_lsu_mshr_props.sv
 formal/cws_lsu_fill_props.sv
 formal/cws_lsu_env_props.sv

@@ -1,0 +1,1 @@
+formal/cws_lsu_sva_bind.sv
