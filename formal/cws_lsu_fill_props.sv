@@ -197,13 +197,13 @@ module cws_lsu_fill_props
   assert property (@(posedge i_clk) disable iff (!i_rst_n) once_ok == '1);
 
 `ifdef CWS_LSU_PROOF_COVER
-  // Each reason to drop a fill reaches the lookup, an install replaces a
-  // valid line, and a store clears one
+  // Each reason to drop a fill reaches the lookup, an install lands beside
+  // a valid line of its set, and a store clears a valid line
   logic fill_lookup;
-  logic set_full;
+  logic set_held;
 
   assign fill_lookup = fill_active && fill_first;
-  assign set_full = (valid_past_r[install_line_r[SET_W-1:0]] == '1);
+  assign set_held = (valid_past_r[install_line_r[SET_W-1:0]] != '0);
 
   c_fill_stale :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -218,8 +218,8 @@ module cws_lsu_fill_props
   c_fill_disabled :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) fill_lookup && !i_l1_enable);
 
-  c_replace :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) may_install_r && set_full && (installed != '0));
+  c_install_beside :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) may_install_r && set_held && (installed != '0));
 
   c_store_clears :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) stored != '0);

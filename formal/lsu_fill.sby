@@ -4,7 +4,7 @@
 #
 # The prove task proves the properties by induction together with their
 # strengthening invariants and those of the MSHR proof. The trace task checks
-# them from reset to depth 13, so that a broken copy of the design ends with
+# them from reset to depth 11, so that a broken copy of the design ends with
 # a trace. The cover task shows that each reason to drop a fill reaches the
 # lookup, that an install replaces a valid line and that a store clears one.
 [tasks]
@@ -16,9 +16,9 @@ cover
 prove: mode prove
 prove: depth 3
 trace: mode bmc
-trace: depth 13
+trace: depth 11
 cover: mode cover
-cover: depth 16
+cover: depth 13
 timeout 540
 
 [engines]

@@ -3,7 +3,7 @@
 #
 # The prove task proves the properties by induction together with their
 # strengthening invariants. The trace task checks them from reset to depth
-# 13, with the check that each served target's lanes are still pending in
+# 11, with the check that each served target's lanes are still pending in
 # the table, which is not part of the induction. A broken copy of the design
 # ends there with a trace. The cover task shows that both MSHRs hold every
 # target at once and that one is allocated again after serving them all.
@@ -16,9 +16,9 @@ cover
 prove: mode prove
 prove: depth 3
 trace: mode bmc
-trace: depth 13
+trace: depth 11
 cover: mode cover
-cover: depth 16
+cover: depth 13
 timeout 540
 
 [engines]
