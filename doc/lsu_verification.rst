@@ -256,6 +256,144 @@ a fill of a stale MSHR reaching the lookup; a fill taking the lookup while
 an access waits; a shared access forwarded from the sub-word write-back
 register; and a fill replacing a valid copy.
 
+Proofs
+------
+
+The unit's proofs run under SymbiYosys at the proof size (4 lanes, 16-byte
+lines, 2 sets of 2 ways, 2 MSHRs of 2 targets, 2 PMT entries, a memory queue
+of 2). One harness, ``cws_lsu_env_props``, puts the whole of ``cws_lsu`` on
+free inputs, constrains them to the input rules below and instantiates the
+checks of one proof, picked by a define. The checks reach the unit's state by
+hierarchical reference. The model is flattened before the proof, so the load
+and store data, which no check reads, drop out of it. The L1 data array is
+therefore left at its proof-size width rather than narrowed. ``make formal``
+runs each row below as one task and prints its result, kind and run time.
+The run times below come from ``make formal`` runs of these rows, two or
+three at a time, on a machine loaded about five times over.
+
+Every check is also written as a concurrent assertion in
+``formal/cws_lsu_sva_bind.sv``. The file list ``formal/cws_lsu_sva.f`` binds
+them into ``cws_lsu`` in the testbench builds, where they follow every micro-op
+and every MSHR at the build's size instead of one tracked pair.
+
+The harness constrains the inputs as follows. The one further assumption of
+``lsu_results`` is given in its row.
+
+* Reset is asserted in the first cycle only.
+* A micro-op offered and not taken stays offered, with the same header and
+  operands. Opcode (valid or not), mask, addresses, immediate, warp and
+  destination are free.
+* ``i_result_ready`` and ``i_mem_req_ready`` are free outside reset.
+* The memory side offers a response only for a request it took in an
+  earlier cycle and has not answered, a read by its MSHR number and a write
+  by its PMT entry. It answers in any order, with or without ``error``, and
+  keeps an offered response until it is taken.
+* An APB access is a setup phase followed by one access phase with the same
+  address, direction, data and strobes. Accesses come in any cycle, so
+  ``CONFIG`` and ``INVALIDATE`` change in mid-traffic.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 38 13 26 8
+
+   * - Proof
+     - Property
+     - Kind
+     - Left out
+     - Run time
+   * - ``lsu_results``
+     - A result is taken only while a micro-op is in flight, and the
+       micro-ops in flight are exactly the busy PMT entries. A tracked warp
+       and destination, free inputs held for the run, are returned once for
+       each micro-op accepted with them, with the dispatched ``dst_en`` and
+       mask. The completion FIFO holds every queued entry once and nothing
+       else.
+     - induction, depth 3
+     - The issue stage is assumed not to offer the tracked pair again while
+       a micro-op with it is in flight. The unit only copies warp and
+       destination, so this loses no case. That a result comes at all is a
+       liveness property, which this proof does not show.
+     - 23 s
+   * - ``lsu_mshr.prove``
+     - A target recorded at allocation or merge is handed to the PMT at A5
+       once, in merge order, with its entry and lanes. An MSHR is allocated
+       only with every earlier target served, frees only after its last
+       target, and takes merges only before its fill reaches the lookup and
+       while a target is free. At most one MSHR of a line is open to merges.
+     - induction, depth 3
+     - The check that a served target's lanes are still pending in the PMT,
+       which needs invariants over the split and the shared path.
+     - 20 s
+   * - ``lsu_mshr.trace``
+     - Every check of ``lsu_mshr.prove``, and that a served target's lanes
+       are still pending in its PMT entry
+     - bounded, depth 11
+     - Runs past cycle 10. Both planted bugs below fail by cycle 9.
+     - 44 s
+   * - ``lsu_mshr.cover``
+     - Both MSHRs hold two targets at once, and an MSHR is allocated again
+       after all four were served.
+     - covered within depth 13
+     - Shows reachability only. The two points are reached at cycles 9 and
+       12.
+     - 40 s
+   * - ``lsu_fill.prove``
+     - A line becomes valid only through the first lookup cycle of a fill
+       whose MSHR is not stale (no store to its line and no invalidate since
+       allocation), not a bypass and not answered with an error, while the
+       L1 is enabled and no invalidate comes in that cycle, and it is that
+       MSHR's line. A valid line was never read before a store to it that
+       passed the lookup.
+     - induction, depth 3, with the invariants of ``lsu_mshr.prove``
+     - Data written into the L1 array, which no check reads.
+     - 29 s
+   * - ``lsu_fill.trace``
+     - Every check of ``lsu_fill.prove``
+     - bounded, depth 11
+     - Runs past cycle 10.
+     - 60 s
+   * - ``lsu_fill.cover``
+     - A stale fill, a bypass fill, a failed fill and a fill with the L1
+       disabled each reach the lookup, an install lands beside a valid line
+       of its set, and a store clears a valid line.
+     - covered within depth 13
+     - Shows reachability only. The points are reached by cycle 10. An
+       install that replaces a line of a full set is not reached within
+       this depth.
+     - 48 s
+
+The history of each MSHR (its line, and whether a store, an invalidate, a
+bypass or an error response has touched it) is kept by the checks from the
+A3 outcome and the response port, independently of the MSHR's own flags.
+The strengthening invariants place every live MSHR's read in exactly one
+spot (the request queue, the memory side or the fill buffer) until its fill
+reaches the lookup, count its targets past the lookup, in A4, in A5 and
+served, tie the MSHR's flags and the fill buffer to that history and keep
+every line at most once in its set. They are checked as properties
+themselves.
+
+``make proof-strength`` runs two planted bugs against the unit's traces.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 42 20 30
+
+   * - Bug
+     - Change
+     - Proof
+     - Result
+   * - p03
+     - An MSHR whose fill has reached the lookup still takes merges.
+     - ``lsu_mshr.trace``
+     - Caught. ``p_merge_open`` fails at step 9: a load merges into an MSHR
+       whose fill has already passed the lookup.
+   * - p04
+     - A store no longer marks the MSHRs of its line stale.
+     - ``lsu_fill.trace``
+     - Caught. ``p_install`` and ``p_fresh`` fail at step 9: the fill of a
+       load that was accepted before the store installs the line after the
+       store passed the lookup.
+
 Attached build
 --------------
 
