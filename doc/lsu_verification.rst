@@ -390,9 +390,10 @@ themselves.
    * - p04
      - A store no longer marks the MSHRs of its line stale.
      - ``lsu_fill.trace``
-     - Caught. ``p_install`` and ``p_fresh`` fail at step 9: the fill of a
-       load that was accepted before the store installs the line after the
-       store passed the lookup.
+     - Caught. ``p_mshr_record`` fails at step 7: the MSHR of a load
+       accepted before the store is not stale after the store passed the
+       lookup. Run without the invariants, ``p_install`` and ``p_fresh``
+       fail at step 9, when that load's fill installs the line.
 
 Attached build
 --------------
