@@ -138,4 +138,14 @@ module cws_lsu_results_props
   p_fifo :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fifo_ok);
 
+`ifdef CWS_LSU_PROOF_COVER
+  // The table fills, and the tracked micro-op's result is taken while
+  // another micro-op is in flight
+  c_table_full :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) flight_r == FLIGHT_W'(PMT_ENTRIES));
+
+  c_tracked_taken :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) track_take && (flight_r == FLIGHT_W'(2)));
+`endif
+
 endmodule

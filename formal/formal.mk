@@ -27,7 +27,8 @@ FORMAL_PROOFS := \
   read_order.eligible \
   read_order.reads \
   read_order.cover \
-  lsu_results \
+  lsu_results.prove \
+  lsu_results.cover \
   lsu_mshr.prove \
   lsu_mshr.trace \
   lsu_mshr.cover \
