@@ -277,7 +277,7 @@ them into ``cws_lsu`` in the testbench builds, where they follow every micro-op
 and every MSHR at the build's size instead of one tracked pair.
 
 The harness constrains the inputs as follows. The one further assumption of
-``lsu_results`` is given in its row.
+``lsu_results.prove`` is given in its row.
 
 * Reset is asserted in the first cycle only.
 * A micro-op offered and not taken stays offered, with the same header and
@@ -301,7 +301,7 @@ The harness constrains the inputs as follows. The one further assumption of
      - Kind
      - Left out
      - Run time
-   * - ``lsu_results``
+   * - ``lsu_results.prove``
      - A result is taken only while a micro-op is in flight, and the
        micro-ops in flight are exactly the busy PMT entries. A tracked warp
        and destination, free inputs held for the run, are returned once for
@@ -314,6 +314,12 @@ The harness constrains the inputs as follows. The one further assumption of
        destination, so this loses no case. That a result comes at all is a
        liveness property, which this proof does not show.
      - 23 s
+   * - ``lsu_results.cover``
+     - The table holds two micro-ops, and the tracked micro-op's result is
+       taken while another micro-op is in flight.
+     - covered within depth 13
+     - Shows reachability only. The points are reached at cycles 4 and 6.
+     - 10 s
    * - ``lsu_mshr.prove``
      - A target recorded at allocation or merge is handed to the PMT at A5
        once, in merge order, with its entry and lanes. An MSHR is allocated
