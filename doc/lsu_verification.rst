@@ -403,7 +403,7 @@ themselves.
 
 The simulation checkers catch p04 too. With it applied, ``a_fresh`` of
 ``cws_lsu_fill_sva`` stops ``lsu_store_fill_in_flight`` at the proof size in
-cycle 285.
+simulation time 285.
 
 Attached build
 --------------
