@@ -402,7 +402,7 @@ themselves.
        fail at step 9, when that load's fill installs the line.
 
 The simulation checkers catch p04 too. With it applied, ``a_fresh`` of
-``cws_lsu_fill_sva`` stops ``lsu_store_fill_in_flight`` at the proof size in
+``cws_lsu_fill_sva`` stops ``lsu_store_fill_in_flight`` at the proof size at
 simulation time 285.
 
 Attached build
