@@ -268,8 +268,8 @@ hierarchical reference. The model is flattened before the proof, so the load
 and store data, which no check reads, drop out of it. The L1 data array is
 therefore left at its proof-size width rather than narrowed. ``make formal``
 runs each row below as one task and prints its result, kind and run time.
-The run times below come from ``make formal`` runs of these rows, two or
-three at a time, on a machine loaded about five times over.
+The run times below come from one ``make formal`` run of every proof of the
+block, three at a time, on a machine loaded about five times over.
 
 Every check is also written as a concurrent assertion in
 ``formal/cws_lsu_sva_bind.sv``. The file list ``formal/cws_lsu_sva.f`` binds
@@ -313,13 +313,13 @@ The harness constrains the inputs as follows. The one further assumption of
        a micro-op with it is in flight. The unit only copies warp and
        destination, so this loses no case. That a result comes at all is a
        liveness property, which this proof does not show.
-     - 23 s
+     - 14 s
    * - ``lsu_results.cover``
      - The table holds two micro-ops, and the tracked micro-op's result is
        taken while another micro-op is in flight.
      - covered within depth 13
      - Shows reachability only. The points are reached at cycles 4 and 6.
-     - 10 s
+     - 16 s
    * - ``lsu_mshr.prove``
      - A target recorded at allocation or merge is handed to the PMT at A5
        once, in merge order, with its entry and lanes. An MSHR is allocated
@@ -335,14 +335,14 @@ The harness constrains the inputs as follows. The one further assumption of
        are still pending in its PMT entry
      - bounded, depth 11
      - Runs past cycle 10. Both planted bugs below fail by cycle 9.
-     - 44 s
+     - 26 s
    * - ``lsu_mshr.cover``
      - Both MSHRs hold two targets at once, and an MSHR is allocated again
        after all four were served.
      - covered within depth 13
      - Shows reachability only. The two points are reached at cycles 9 and
        12.
-     - 40 s
+     - 19 s
    * - ``lsu_fill.prove``
      - A line becomes valid only through the first lookup cycle of a fill
        whose MSHR is not stale (no store to its line and no invalidate since
@@ -352,12 +352,12 @@ The harness constrains the inputs as follows. The one further assumption of
        passed the lookup.
      - induction, depth 3, with the invariants of ``lsu_mshr.prove``
      - Data written into the L1 array, which no check reads.
-     - 29 s
+     - 16 s
    * - ``lsu_fill.trace``
      - Every check of ``lsu_fill.prove``
      - bounded, depth 11
      - Runs past cycle 10.
-     - 60 s
+     - 55 s
    * - ``lsu_fill.cover``
      - A stale fill, a bypass fill, a failed fill and a fill with the L1
        disabled each reach the lookup, an install lands beside a valid line
@@ -366,7 +366,7 @@ The harness constrains the inputs as follows. The one further assumption of
      - Shows reachability only. The points are reached by cycle 10. An
        install that replaces a line of a full set is not reached within
        this depth.
-     - 48 s
+     - 37 s
 
 The history of each MSHR (its line, and whether a store, an invalidate, a
 bypass or an error response has touched it) is kept by the checks from the
