@@ -13,27 +13,27 @@ module cws_lsu_env_props
   import cws_pkg::vres_t;
   import cws_lsu_pkg::*;
 (
-    input logic                  i_clk,
+    input logic                       i_clk,
     // Request and result ports
-    input logic                  i_req_valid,
-    input disp_t                 i_req,
-    input operands_t             i_req_operands,
-    input logic                  i_result_ready,
+    input logic                       i_req_valid,
+    input disp_t                      i_req,
+    input operands_t                  i_req_operands,
+    input logic                       i_result_ready,
     // Memory side
-    input logic                  i_mem_req_ready,
-    input logic                  i_mem_resp_valid,
-    input mem_resp_t             i_mem_resp,
+    input logic                       i_mem_req_ready,
+    input logic                       i_mem_resp_valid,
+    input mem_resp_t                  i_mem_resp,
     // APB4
-    input logic                  i_psel,
-    input logic                  i_penable,
-    input logic                  i_pwrite,
-    input logic [APB_ADDR_W-1:0] i_paddr,
-    input logic [APB_DATA_W-1:0] i_pwdata,
-    input logic [           3:0] i_pstrb,
-    input logic [           2:0] i_pprot,
+    input logic                       i_psel,
+    input logic                       i_penable,
+    input logic                       i_pwrite,
+    input logic      [APB_ADDR_W-1:0] i_paddr,
+    input logic      [APB_DATA_W-1:0] i_pwdata,
+    input logic      [           3:0] i_pstrb,
+    input logic      [           2:0] i_pprot,
     // Tracked warp and destination, fixed for the run
-    input logic [    WARP_W-1:0] i_track_warp,
-    input logic [     REG_W-1:0] i_track_dst
+    input logic      [    WARP_W-1:0] i_track_warp,
+    input logic      [     REG_W-1:0] i_track_dst
 );
 
   localparam int WRITES_W = $clog2(NUM_LANES + 1);
@@ -49,18 +49,18 @@ module cws_lsu_env_props
   assign rst_n = !init_r;
 
   // Unit
-  logic       req_ready;
-  logic       result_valid;
-  vres_t      result;
-  row_data_t  result_data;
-  logic       mem_req_valid;
-  mem_req_t   mem_req;
-  logic       mem_resp_ready;
-  logic       error_valid;
-  lsu_error_t error;
-  logic       pready;
-  logic [APB_DATA_W-1:0] prdata;
-  logic       pslverr;
+  logic                        req_ready;
+  logic                        result_valid;
+  vres_t                       result;
+  row_data_t                   result_data;
+  logic                        mem_req_valid;
+  mem_req_t                    mem_req;
+  logic                        mem_resp_ready;
+  logic                        error_valid;
+  lsu_error_t                  error;
+  logic                        pready;
+  logic       [APB_DATA_W-1:0] prdata;
+  logic                        pslverr;
 
   cws_lsu u_lsu (
       .i_clk           (i_clk),
@@ -107,7 +107,7 @@ module cws_lsu_env_props
   // Memory side's open requests
   // A read id has at most one read open, and a write id counts the writes
   // of its store that wait for an acknowledge.
-  logic [NUM_MSHRS-1:0]                  read_open_r;
+  logic [  NUM_MSHRS-1:0]               read_open_r;
   logic [PMT_ENTRIES-1:0][WRITES_W-1:0] write_open_r;
 
   always_ff @(posedge i_clk) begin
@@ -131,18 +131,18 @@ module cws_lsu_env_props
   end
 
   // Held offers and phases
-  logic      req_hold_r;
-  disp_t     req_r;
-  operands_t operands_r;
-  logic      resp_hold_r;
-  mem_resp_t resp_r;
-  logic      apb_setup_r;
-  logic      pwrite_r;
-  logic [APB_ADDR_W-1:0] paddr_r;
-  logic [APB_DATA_W-1:0] pwdata_r;
-  logic [3:0] pstrb_r;
-  logic [WARP_W-1:0] track_warp_r;
-  logic [REG_W-1:0] track_dst_r;
+  logic                       req_hold_r;
+  disp_t                      req_r;
+  operands_t                  operands_r;
+  logic                       resp_hold_r;
+  mem_resp_t                  resp_r;
+  logic                       apb_setup_r;
+  logic                       pwrite_r;
+  logic      [APB_ADDR_W-1:0] paddr_r;
+  logic      [APB_DATA_W-1:0] pwdata_r;
+  logic      [           3:0] pstrb_r;
+  logic      [    WARP_W-1:0] track_warp_r;
+  logic      [     REG_W-1:0] track_dst_r;
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
@@ -206,21 +206,21 @@ module cws_lsu_env_props
 
 `ifdef CWS_LSU_PROOF_RESULTS
   cws_lsu_results_props u_results (
-      .i_clk         (i_clk),
-      .i_rst_n       (rst_n),
-      .i_accept      (accept),
-      .i_req         (i_req),
-      .i_take        (take),
-      .i_result      (result),
-      .i_track_warp  (i_track_warp),
-      .i_track_dst   (i_track_dst),
-      .busy_r        (u_lsu.u_pmt.busy_r),
-      .queued_r      (u_lsu.u_pmt.queued_r),
-      .header_r      (u_lsu.u_pmt.header_r),
-      .fifo_r        (u_lsu.u_pmt.fifo_r),
-      .fifo_head_r   (u_lsu.u_pmt.fifo_head_r),
-      .fifo_tail_r   (u_lsu.u_pmt.fifo_tail_r),
-      .fifo_count_r  (u_lsu.u_pmt.fifo_count_r)
+      .i_clk       (i_clk),
+      .i_rst_n     (rst_n),
+      .i_accept    (accept),
+      .i_req       (i_req),
+      .i_take      (take),
+      .i_result    (result),
+      .i_track_warp(i_track_warp),
+      .i_track_dst (i_track_dst),
+      .busy_r      (u_lsu.u_pmt.busy_r),
+      .queued_r    (u_lsu.u_pmt.queued_r),
+      .header_r    (u_lsu.u_pmt.header_r),
+      .fifo_r      (u_lsu.u_pmt.fifo_r),
+      .fifo_head_r (u_lsu.u_pmt.fifo_head_r),
+      .fifo_tail_r (u_lsu.u_pmt.fifo_tail_r),
+      .fifo_count_r(u_lsu.u_pmt.fifo_count_r)
   );
 `endif
 
@@ -271,21 +271,21 @@ module cws_lsu_env_props
 
 `ifdef CWS_LSU_PROOF_FILL
   cws_lsu_fill_props u_fill (
-      .i_clk       (i_clk),
-      .i_rst_n     (rst_n),
-      .i_l1_enable (u_lsu.u_l1.i_l1_enable),
-      .i_invalidate(u_lsu.u_l1.i_invalidate),
-      .allocate    (u_lsu.u_l1.allocate),
-      .store       (u_lsu.u_l1.store),
-      .free_mshr   (u_lsu.u_l1.free_mshr),
-      .i_access    (u_lsu.u_l1.i_access),
-      .fill_active (u_lsu.u_l1.fill_active),
-      .fill_first  (u_lsu.u_l1.fill_first),
-      .fill_mshr   (u_lsu.u_l1.fill_mshr),
-      .i_resp_take (mem_resp_take),
-      .i_resp      (i_mem_resp),
-      .valid_r     (u_lsu.u_l1.valid_r),
-      .tag_r       (u_lsu.u_l1.tag_r),
+      .i_clk        (i_clk),
+      .i_rst_n      (rst_n),
+      .i_l1_enable  (u_lsu.u_l1.i_l1_enable),
+      .i_invalidate (u_lsu.u_l1.i_invalidate),
+      .allocate     (u_lsu.u_l1.allocate),
+      .store        (u_lsu.u_l1.store),
+      .free_mshr    (u_lsu.u_l1.free_mshr),
+      .i_access     (u_lsu.u_l1.i_access),
+      .fill_active  (u_lsu.u_l1.fill_active),
+      .fill_first   (u_lsu.u_l1.fill_first),
+      .fill_mshr    (u_lsu.u_l1.fill_mshr),
+      .i_resp_take  (mem_resp_take),
+      .i_resp       (i_mem_resp),
+      .valid_r      (u_lsu.u_l1.valid_r),
+      .tag_r        (u_lsu.u_l1.tag_r),
       .mshr_live_r  (u_lsu.u_l1.mshr_live_r),
       .mshr_stale_r (u_lsu.u_l1.mshr_stale_r),
       .mshr_bypass_r(u_lsu.u_l1.mshr_bypass_r),

@@ -5,35 +5,35 @@
 module cws_lsu_fill_props
   import cws_lsu_pkg::*;
 (
-    input logic                                                 i_clk,
-    input logic                                                 i_rst_n,
+    input logic                                                                      i_clk,
+    input logic                                                                      i_rst_n,
     // Configuration
-    input logic                                                 i_l1_enable,
-    input logic                                                 i_invalidate,
+    input logic                                                                      i_l1_enable,
+    input logic                                                                      i_invalidate,
     // A3 outcome
-    input logic                                                 allocate,
-    input logic                                                 store,
-    input logic             [   MSHR_W-1:0]                     free_mshr,
-    input lsu_line_access_t                                     i_access,
-    input logic                                                 fill_active,
-    input logic                                                 fill_first,
-    input logic             [   MSHR_W-1:0]                     fill_mshr,
+    input logic                                                                      allocate,
+    input logic                                                                      store,
+    input logic             [                MSHR_W-1:0]                             free_mshr,
+    input lsu_line_access_t                                                          i_access,
+    input logic                                                                      fill_active,
+    input logic                                                                      fill_first,
+    input logic             [                MSHR_W-1:0]                             fill_mshr,
     // Read responses taken
-    input logic                                                 i_resp_take,
-    input mem_resp_t                                            i_resp,
+    input logic                                                                      i_resp_take,
+    input mem_resp_t                                                                 i_resp,
     // Tags and valid bits
-    input logic             [  L1_SETS-1:0][L1_WAYS-1:0]        valid_r,
-    input logic             [  L1_SETS-1:0][L1_WAYS-1:0][TAG_W-1:0] tag_r,
+    input logic             [               L1_SETS-1:0][    L1_WAYS-1:0]            valid_r,
+    input logic             [               L1_SETS-1:0][    L1_WAYS-1:0][TAG_W-1:0] tag_r,
     // MSHRs and fill buffer
-    input logic             [NUM_MSHRS-1:0]                     mshr_live_r,
-    input logic             [NUM_MSHRS-1:0]                     mshr_stale_r,
-    input logic             [NUM_MSHRS-1:0]                     mshr_bypass_r,
-    input logic             [NUM_MSHRS-1:0][LINE_ADDR_W-1:0]    mshr_line_r,
-    input logic             [FILL_ENTRIES-1:0][MSHR_W-1:0]      fill_mshr_r,
-    input logic             [FILL_ENTRIES-1:0]                  fill_error_r,
-    input logic             [FILL_ENTRIES-1:0][LINE_ADDR_W-1:0] fill_line_r,
-    input logic             [$clog2(FILL_ENTRIES)-1:0]          fill_head_r,
-    input logic             [$clog2(FILL_ENTRIES+1)-1:0]        fill_count_r
+    input logic             [             NUM_MSHRS-1:0]                             mshr_live_r,
+    input logic             [             NUM_MSHRS-1:0]                             mshr_stale_r,
+    input logic             [             NUM_MSHRS-1:0]                             mshr_bypass_r,
+    input logic             [             NUM_MSHRS-1:0][LINE_ADDR_W-1:0]            mshr_line_r,
+    input logic             [          FILL_ENTRIES-1:0][     MSHR_W-1:0]            fill_mshr_r,
+    input logic             [          FILL_ENTRIES-1:0]                             fill_error_r,
+    input logic             [          FILL_ENTRIES-1:0][LINE_ADDR_W-1:0]            fill_line_r,
+    input logic             [  $clog2(FILL_ENTRIES)-1:0]                             fill_head_r,
+    input logic             [$clog2(FILL_ENTRIES+1)-1:0]                             fill_count_r
 );
 
   // Each MSHR's line and what befell it since its allocation
@@ -118,7 +118,7 @@ module cws_lsu_fill_props
   always_comb begin
     for (int s = 0; s < L1_SETS; s++) begin
       for (int w = 0; w < L1_WAYS; w++) begin
-        fresh[s][w]  = installed[s][w] ? !fill_old_r : fresh_r[s][w];
+        fresh[s][w] = installed[s][w] ? !fill_old_r : fresh_r[s][w];
         stored[s][w] = store && valid_r[s][w] && (i_access.line[SET_W-1:0] == SET_W'(s))
             && (tag_r[s][w] == i_access.line[LINE_ADDR_W-1:SET_W]);
       end

@@ -5,63 +5,63 @@ module cws_lsu_mshr_props
   import cws_pkg::NUM_LANES;
   import cws_lsu_pkg::*;
 (
-    input logic                                            i_clk,
-    input logic                                            i_rst_n,
+    input logic                                                                      i_clk,
+    input logic                                                                      i_rst_n,
     // A3 outcome
-    input logic                                            allocate,
-    input logic                                            merge,
-    input logic             [     MSHR_W-1:0]              free_mshr,
-    input logic             [     MSHR_W-1:0]              open_mshr,
-    input lsu_line_access_t                                i_access,
-    input logic                                            fill_active,
-    input logic                                            fill_first,
-    input logic             [     MSHR_W-1:0]              fill_mshr,
+    input logic                                                                      allocate,
+    input logic                                                                      merge,
+    input logic             [                MSHR_W-1:0]                             free_mshr,
+    input logic             [                MSHR_W-1:0]                             open_mshr,
+    input lsu_line_access_t                                                          i_access,
+    input logic                                                                      fill_active,
+    input logic                                                                      fill_first,
+    input logic             [                MSHR_W-1:0]                             fill_mshr,
     // Line handed to the table at A5
-    input logic                                            a5_valid_r,
-    input logic                                            a5_fill_r,
-    input logic             [     MSHR_W-1:0]              a5_mshr_r,
-    input lsu_line_result_t                                a5_result_r,
+    input logic                                                                      a5_valid_r,
+    input logic                                                                      a5_fill_r,
+    input logic             [                MSHR_W-1:0]                             a5_mshr_r,
+    input lsu_line_result_t                                                          a5_result_r,
     // MSHR state
-    input logic             [  NUM_MSHRS-1:0]              mshr_live_r,
-    input logic             [  NUM_MSHRS-1:0]              mshr_stale_r,
-    input logic             [  NUM_MSHRS-1:0]              mshr_bypass_r,
-    input logic             [  NUM_MSHRS-1:0]              mshr_closed_r,
-    input logic             [  NUM_MSHRS-1:0][LINE_ADDR_W-1:0] mshr_line_r,
-    input logic             [  NUM_MSHRS-1:0][$clog2(MSHR_TARGETS+1)-1:0] mshr_count_r,
-    input lsu_target_t      [  NUM_MSHRS-1:0][MSHR_TARGETS-1:0] mshr_target_r,
+    input logic             [             NUM_MSHRS-1:0]                             mshr_live_r,
+    input logic             [             NUM_MSHRS-1:0]                             mshr_stale_r,
+    input logic             [             NUM_MSHRS-1:0]                             mshr_bypass_r,
+    input logic             [             NUM_MSHRS-1:0]                             mshr_closed_r,
+    input logic             [             NUM_MSHRS-1:0][           LINE_ADDR_W-1:0] mshr_line_r,
+    input logic             [             NUM_MSHRS-1:0][$clog2(MSHR_TARGETS+1)-1:0] mshr_count_r,
+    input lsu_target_t      [             NUM_MSHRS-1:0][          MSHR_TARGETS-1:0] mshr_target_r,
     // Fill buffer and the fill slots of A4 and A5
-    input logic             [FILL_ENTRIES-1:0][MSHR_W-1:0]     fill_mshr_r,
-    input logic             [$clog2(FILL_ENTRIES)-1:0]         fill_head_r,
-    input logic             [$clog2(FILL_ENTRIES)-1:0]         fill_tail_r,
-    input logic             [$clog2(FILL_ENTRIES+1)-1:0]       fill_count_r,
-    input logic             [   TARGET_W-1:0]                  fill_sent_r,
-    input logic                                                a4_valid_r,
-    input logic                                                a4_fill,
-    input logic                                                a4_last,
-    input logic             [     MSHR_W-1:0]                  a4_mshr,
-    input lsu_line_result_t                                    a4_result,
-    input logic                                                a5_last_r,
+    input logic             [          FILL_ENTRIES-1:0][                MSHR_W-1:0] fill_mshr_r,
+    input logic             [  $clog2(FILL_ENTRIES)-1:0]                             fill_head_r,
+    input logic             [  $clog2(FILL_ENTRIES)-1:0]                             fill_tail_r,
+    input logic             [$clog2(FILL_ENTRIES+1)-1:0]                             fill_count_r,
+    input logic             [              TARGET_W-1:0]                             fill_sent_r,
+    input logic                                                                      a4_valid_r,
+    input logic                                                                      a4_fill,
+    input logic                                                                      a4_last,
+    input logic             [                MSHR_W-1:0]                             a4_mshr,
+    input lsu_line_result_t                                                          a4_result,
+    input logic                                                                      a5_last_r,
     // Memory request queue and the reads the memory side owes
-    input mem_req_t         [MEMQ_ENTRIES-1:0]                 memq_entry_r,
-    input logic             [$clog2(MEMQ_ENTRIES)-1:0]         memq_head_r,
-    input logic             [$clog2(MEMQ_ENTRIES)-1:0]         memq_tail_r,
-    input logic             [$clog2(MEMQ_ENTRIES+1)-1:0]       memq_count_r,
-    input logic             [  NUM_MSHRS-1:0]                  read_open_r,
+    input mem_req_t         [          MEMQ_ENTRIES-1:0]                             memq_entry_r,
+    input logic             [  $clog2(MEMQ_ENTRIES)-1:0]                             memq_head_r,
+    input logic             [  $clog2(MEMQ_ENTRIES)-1:0]                             memq_tail_r,
+    input logic             [$clog2(MEMQ_ENTRIES+1)-1:0]                             memq_count_r,
+    input logic             [             NUM_MSHRS-1:0]                             read_open_r,
     // Table
-    input logic             [PMT_ENTRIES-1:0]              busy_r,
-    input logic             [PMT_ENTRIES-1:0][  NUM_LANES-1:0] pending_r
+    input logic             [           PMT_ENTRIES-1:0]                             busy_r,
+    input logic             [           PMT_ENTRIES-1:0][             NUM_LANES-1:0] pending_r
 );
 
   localparam int COUNT_W = $clog2(MSHR_TARGETS + 1);
 
   // Targets as A3 recorded them, and the ones served at A5
-  logic [NUM_MSHRS-1:0][COUNT_W-1:0]                      armed_r;
-  logic [NUM_MSHRS-1:0][COUNT_W-1:0]                      served_r;
-  logic [NUM_MSHRS-1:0]                                   started_r;
-  logic [NUM_MSHRS-1:0]                                   live_r;
-  logic [NUM_MSHRS-1:0][MSHR_TARGETS-1:0][PMT_W-1:0]      target_entry_r;
-  logic [NUM_MSHRS-1:0][MSHR_TARGETS-1:0][NUM_LANES-1:0]  target_lanes_r;
-  logic                                                   serve;
+  logic [NUM_MSHRS-1:0][     COUNT_W-1:0]                armed_r;
+  logic [NUM_MSHRS-1:0][     COUNT_W-1:0]                served_r;
+  logic [NUM_MSHRS-1:0]                                  started_r;
+  logic [NUM_MSHRS-1:0]                                  live_r;
+  logic [NUM_MSHRS-1:0][MSHR_TARGETS-1:0][    PMT_W-1:0] target_entry_r;
+  logic [NUM_MSHRS-1:0][MSHR_TARGETS-1:0][NUM_LANES-1:0] target_lanes_r;
+  logic                                                  serve;
 
   assign serve = a5_valid_r && a5_fill_r;
 
@@ -162,11 +162,6 @@ module cws_lsu_mshr_props
   p_serve_target :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !serve || serve_ok);
 
-`ifdef CWS_LSU_PROOF_PENDING
-  p_serve_pending :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !serve || pending_ok);
-`endif
-
   p_one_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) open_ok);
 
@@ -178,6 +173,12 @@ module cws_lsu_mshr_props
     assert property (@(posedge i_clk) disable iff (!i_rst_n) free_ok[m]);
   end
 
+  // Lanes still pending, checked from reset only
+`ifdef CWS_LSU_PROOF_PENDING
+  p_serve_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !serve || pending_ok);
+`endif
+
   // Strengthening invariants
   // They place every live MSHR's read in exactly one spot on its way (the
   // request queue, the memory side or the fill buffer) until its fill
@@ -188,16 +189,16 @@ module cws_lsu_mshr_props
   localparam int MEMQ_PTR_W = $clog2(MEMQ_ENTRIES);
   localparam int MEMQ_COUNT_W = $clog2(MEMQ_ENTRIES + 1);
 
-  logic [NUM_MSHRS-1:0] at_head;
-  logic [NUM_MSHRS-1:0] behind_head;
-  logic [NUM_MSHRS-1:0] in_a4;
-  logic [NUM_MSHRS-1:0] in_a5;
+  logic [NUM_MSHRS-1:0]      at_head;
+  logic [NUM_MSHRS-1:0]      behind_head;
+  logic [NUM_MSHRS-1:0]      in_a4;
+  logic [NUM_MSHRS-1:0]      in_a5;
   logic [NUM_MSHRS-1:0][1:0] queued;
-  logic [NUM_MSHRS-1:0] spot_ok;
-  logic [NUM_MSHRS-1:0] pass_ok;
-  logic [NUM_MSHRS-1:0] record_ok;
-  logic                 slot_ok;
-  logic                 queue_ok;
+  logic [NUM_MSHRS-1:0]      spot_ok;
+  logic [NUM_MSHRS-1:0]      pass_ok;
+  logic [NUM_MSHRS-1:0]      record_ok;
+  logic                      slot_ok;
+  logic                      queue_ok;
 
   always_comb begin
     queue_ok = (fill_count_r <= FILL_COUNT_W'(FILL_ENTRIES))
@@ -255,7 +256,7 @@ module cws_lsu_mshr_props
     logic [COUNT_W-1:0] a5_index;
     a4_index = served_r[a4_mshr] + COUNT_W'(in_a5[a4_mshr]);
     a5_index = served_r[a5_mshr_r];
-    slot_ok = 1'b1;
+    slot_ok  = 1'b1;
     if (a4_valid_r && a4_fill) begin
       slot_ok = slot_ok && mshr_live_r[a4_mshr]
           && (a4_last == (a4_index + COUNT_W'(1) == armed_r[a4_mshr]));

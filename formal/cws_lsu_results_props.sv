@@ -9,21 +9,21 @@ module cws_lsu_results_props
   import cws_pkg::vres_t;
   import cws_lsu_pkg::*;
 (
-    input logic                                i_clk,
-    input logic                                i_rst_n,
-    input logic                                i_accept,
-    input disp_t                               i_req,
-    input logic                                i_take,
-    input vres_t                               i_result,
-    input logic        [      WARP_W-1:0]      i_track_warp,
-    input logic        [       REG_W-1:0]      i_track_dst,
-    input logic        [ PMT_ENTRIES-1:0]      busy_r,
-    input logic        [ PMT_ENTRIES-1:0]      queued_r,
-    input lsu_header_t [ PMT_ENTRIES-1:0]      header_r,
-    input logic        [ PMT_ENTRIES-1:0][PMT_W-1:0] fifo_r,
-    input logic        [       PMT_W-1:0]      fifo_head_r,
-    input logic        [       PMT_W-1:0]      fifo_tail_r,
-    input logic        [$clog2(PMT_ENTRIES+1)-1:0] fifo_count_r
+    input logic                                               i_clk,
+    input logic                                               i_rst_n,
+    input logic                                               i_accept,
+    input disp_t                                              i_req,
+    input logic                                               i_take,
+    input vres_t                                              i_result,
+    input logic        [               WARP_W-1:0]            i_track_warp,
+    input logic        [                REG_W-1:0]            i_track_dst,
+    input logic        [          PMT_ENTRIES-1:0]            busy_r,
+    input logic        [          PMT_ENTRIES-1:0]            queued_r,
+    input lsu_header_t [          PMT_ENTRIES-1:0]            header_r,
+    input logic        [          PMT_ENTRIES-1:0][PMT_W-1:0] fifo_r,
+    input logic        [                PMT_W-1:0]            fifo_head_r,
+    input logic        [                PMT_W-1:0]            fifo_tail_r,
+    input logic        [$clog2(PMT_ENTRIES+1)-1:0]            fifo_count_r
 );
 
   localparam int COUNT_W = $clog2(PMT_ENTRIES + 1);
@@ -35,13 +35,13 @@ module cws_lsu_results_props
   // result that carried it was taken.
   logic                 track_accept;
   logic                 track_take;
-  logic [FLIGHT_W-1:0]  flight_r;
+  logic [ FLIGHT_W-1:0] flight_r;
   logic                 tracked_r;
   logic                 track_dst_en_r;
   logic [NUM_LANES-1:0] track_mask_r;
 
   assign track_accept = i_accept && (i_req.warp == i_track_warp) && (i_req.dst == i_track_dst);
-  assign track_take = i_take && (i_result.warp == i_track_warp) && (i_result.dst == i_track_dst);
+  assign track_take   = i_take && (i_result.warp == i_track_warp) && (i_result.dst == i_track_dst);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -70,8 +70,8 @@ module cws_lsu_results_props
   // Table state
   logic [PMT_ENTRIES-1:0] tracked_entry;
   logic [PMT_ENTRIES-1:0] in_fifo;
-  logic [COUNT_W-1:0]     busy_count;
-  logic [COUNT_W-1:0]     tracked_count;
+  logic [    COUNT_W-1:0] busy_count;
+  logic [    COUNT_W-1:0] tracked_count;
   logic                   fifo_ok;
   logic                   header_ok;
 
@@ -129,8 +129,7 @@ module cws_lsu_results_props
   assert property (@(posedge i_clk) disable iff (!i_rst_n) flight_r == FLIGHT_W'(busy_count));
 
   p_tracked_entry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      tracked_count == COUNT_W'(tracked_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tracked_count == COUNT_W'(tracked_r));
 
   p_tracked_entry_header :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) header_ok);

@@ -9,22 +9,22 @@ module cws_lsu_results_sva
   import cws_pkg::*;
   import cws_lsu_pkg::*;
 (
-    input logic                                  i_clk,
-    input logic                                  i_rst_n,
-    input logic                                  i_alloc_valid,
-    input logic        [PMT_W-1:0]               o_free_entry,
-    input lsu_header_t                           i_alloc_header,
-    input logic                                  o_result_valid,
-    input logic                                  i_result_ready,
-    input vres_t                                 o_result,
-    input logic                                  take,
-    input logic        [PMT_W-1:0]               head,
-    input logic        [PMT_ENTRIES-1:0]         busy_r,
-    input logic        [PMT_ENTRIES-1:0]         queued_r,
-    input logic        [PMT_ENTRIES-1:0][PMT_W-1:0] fifo_r,
-    input logic        [PMT_W-1:0]               fifo_head_r,
-    input logic        [PMT_W-1:0]               fifo_tail_r,
-    input logic        [$clog2(PMT_ENTRIES+1)-1:0] fifo_count_r
+    input logic                                               i_clk,
+    input logic                                               i_rst_n,
+    input logic                                               i_alloc_valid,
+    input logic        [                PMT_W-1:0]            o_free_entry,
+    input lsu_header_t                                        i_alloc_header,
+    input logic                                               o_result_valid,
+    input logic                                               i_result_ready,
+    input vres_t                                              o_result,
+    input logic                                               take,
+    input logic        [                PMT_W-1:0]            head,
+    input logic        [          PMT_ENTRIES-1:0]            busy_r,
+    input logic        [          PMT_ENTRIES-1:0]            queued_r,
+    input logic        [          PMT_ENTRIES-1:0][PMT_W-1:0] fifo_r,
+    input logic        [                PMT_W-1:0]            fifo_head_r,
+    input logic        [                PMT_W-1:0]            fifo_tail_r,
+    input logic        [$clog2(PMT_ENTRIES+1)-1:0]            fifo_count_r
 );
 
   localparam int COUNT_W = $clog2(PMT_ENTRIES + 1);
@@ -38,8 +38,8 @@ module cws_lsu_results_sva
 
   logic [PMT_ENTRIES-1:0] flight_r;
   tag_t [PMT_ENTRIES-1:0] tag_r;
-  logic [COUNT_W-1:0]     flight_count;
-  logic [COUNT_W-1:0]     busy_count;
+  logic [    COUNT_W-1:0] flight_count;
+  logic [    COUNT_W-1:0] busy_count;
   logic [PMT_ENTRIES-1:0] in_fifo;
   logic                   fifo_ok;
   tag_t                   result_tag;
@@ -70,10 +70,10 @@ module cws_lsu_results_sva
 
   always_comb begin
     flight_count = '0;
-    busy_count = '0;
+    busy_count   = '0;
     for (int e = 0; e < PMT_ENTRIES; e++) begin
       flight_count = flight_count + COUNT_W'(flight_r[e]);
-      busy_count = busy_count + COUNT_W'(busy_r[e]);
+      busy_count   = busy_count + COUNT_W'(busy_r[e]);
     end
   end
 
@@ -100,12 +100,17 @@ module cws_lsu_results_sva
 
   a_accept_new :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> !flight_r[o_free_entry])
-  else $error("cws_lsu_results_sva: micro-op accepted into entry %0d, whose micro-op has no result yet", o_free_entry);
+  else
+    $error(
+        "cws_lsu_results_sva: micro-op accepted into entry %0d, whose micro-op has no result yet",
+        o_free_entry
+    );
 
   a_result_accepted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_result_valid && i_result_ready) |-> (take && flight_r[head] && (result_tag == tag_r[head])))
-  else $error("cws_lsu_results_sva: result for entry %0d, which holds no micro-op awaiting it", head);
+  else
+    $error("cws_lsu_results_sva: result for entry %0d, which holds no micro-op awaiting it", head);
 
   a_flight_entries :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (flight_r == busy_r) && (flight_count == busy_count))
@@ -127,34 +132,34 @@ module cws_lsu_mshr_sva
     input logic                                                i_rst_n,
     input logic                                                allocate,
     input logic                                                merge,
-    input logic             [MSHR_W-1:0]                       free_mshr,
-    input logic             [MSHR_W-1:0]                       open_mshr,
+    input logic             [     MSHR_W-1:0]                  free_mshr,
+    input logic             [     MSHR_W-1:0]                  open_mshr,
     input lsu_line_access_t                                    i_access,
     input logic                                                fill_active,
     input logic                                                fill_first,
-    input logic             [MSHR_W-1:0]                       fill_mshr,
+    input logic             [     MSHR_W-1:0]                  fill_mshr,
     input logic                                                a5_valid_r,
     input logic                                                a5_fill_r,
-    input logic             [MSHR_W-1:0]                       a5_mshr_r,
+    input logic             [     MSHR_W-1:0]                  a5_mshr_r,
     input lsu_line_result_t                                    a5_result_r,
-    input logic             [NUM_MSHRS-1:0]                    mshr_live_r,
-    input logic             [NUM_MSHRS-1:0]                    mshr_stale_r,
-    input logic             [NUM_MSHRS-1:0]                    mshr_bypass_r,
-    input logic             [NUM_MSHRS-1:0]                    mshr_closed_r,
-    input logic             [NUM_MSHRS-1:0][LINE_ADDR_W-1:0]   mshr_line_r,
+    input logic             [  NUM_MSHRS-1:0]                  mshr_live_r,
+    input logic             [  NUM_MSHRS-1:0]                  mshr_stale_r,
+    input logic             [  NUM_MSHRS-1:0]                  mshr_bypass_r,
+    input logic             [  NUM_MSHRS-1:0]                  mshr_closed_r,
+    input logic             [  NUM_MSHRS-1:0][LINE_ADDR_W-1:0] mshr_line_r,
     input logic             [PMT_ENTRIES-1:0]                  busy_r,
-    input logic             [PMT_ENTRIES-1:0][NUM_LANES-1:0]   pending_r
+    input logic             [PMT_ENTRIES-1:0][  NUM_LANES-1:0] pending_r
 );
 
   localparam int COUNT_W = $clog2(MSHR_TARGETS + 1);
 
-  logic [NUM_MSHRS-1:0][COUNT_W-1:0]                     armed_r;
-  logic [NUM_MSHRS-1:0][COUNT_W-1:0]                     served_r;
+  logic [NUM_MSHRS-1:0][     COUNT_W-1:0]                armed_r;
+  logic [NUM_MSHRS-1:0][     COUNT_W-1:0]                served_r;
   logic [NUM_MSHRS-1:0]                                  started_r;
-  logic [NUM_MSHRS-1:0][MSHR_TARGETS-1:0][PMT_W-1:0]     target_entry_r;
+  logic [NUM_MSHRS-1:0][MSHR_TARGETS-1:0][    PMT_W-1:0] target_entry_r;
   logic [NUM_MSHRS-1:0][MSHR_TARGETS-1:0][NUM_LANES-1:0] target_lanes_r;
   logic                                                  serve;
-  logic [COUNT_W-1:0]                                    next;
+  logic [  COUNT_W-1:0]                                  next;
   logic                                                  open_ok;
 
   assign serve = a5_valid_r && a5_fill_r;
@@ -219,7 +224,8 @@ module cws_lsu_mshr_sva
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       merge |-> (mshr_live_r[open_mshr] && !started_r[open_mshr]
       && (armed_r[open_mshr] < COUNT_W'(MSHR_TARGETS))))
-  else $error("cws_lsu_mshr_sva: merge into MSHR %0d after its fill or past its targets", open_mshr);
+  else
+    $error("cws_lsu_mshr_sva: merge into MSHR %0d after its fill or past its targets", open_mshr);
 
   a_serve_target :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -232,8 +238,12 @@ module cws_lsu_mshr_sva
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       serve |-> (busy_r[a5_result_r.entry]
       && ((a5_result_r.lanes & ~pending_r[a5_result_r.entry]) == '0)))
-  else $error("cws_lsu_mshr_sva: MSHR %0d served lanes that entry %0d does not wait for", a5_mshr_r,
-              a5_result_r.entry);
+  else
+    $error(
+        "cws_lsu_mshr_sva: MSHR %0d served lanes that entry %0d does not wait for",
+        a5_mshr_r,
+        a5_result_r.entry
+    );
 
   a_one_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) open_ok)
@@ -259,39 +269,39 @@ module cws_lsu_fill_sva
   import cws_pkg::*;
   import cws_lsu_pkg::*;
 (
-    input logic                                                i_clk,
-    input logic                                                i_rst_n,
-    input logic                                                i_l1_enable,
-    input logic                                                i_invalidate,
-    input logic                                                allocate,
-    input logic                                                store,
-    input logic             [MSHR_W-1:0]                       free_mshr,
-    input lsu_line_access_t                                    i_access,
-    input logic                                                fill_active,
-    input logic                                                fill_first,
-    input logic             [MSHR_W-1:0]                       fill_mshr,
-    input logic                                                i_resp_take,
-    input mem_resp_t                                           i_resp,
-    input logic             [L1_SETS-1:0][L1_WAYS-1:0]         valid_r,
+    input logic                                                   i_clk,
+    input logic                                                   i_rst_n,
+    input logic                                                   i_l1_enable,
+    input logic                                                   i_invalidate,
+    input logic                                                   allocate,
+    input logic                                                   store,
+    input logic             [ MSHR_W-1:0]                         free_mshr,
+    input lsu_line_access_t                                       i_access,
+    input logic                                                   fill_active,
+    input logic                                                   fill_first,
+    input logic             [ MSHR_W-1:0]                         fill_mshr,
+    input logic                                                   i_resp_take,
+    input mem_resp_t                                              i_resp,
+    input logic             [L1_SETS-1:0][L1_WAYS-1:0]            valid_r,
     input logic             [L1_SETS-1:0][L1_WAYS-1:0][TAG_W-1:0] tag_r
 );
 
-  logic [NUM_MSHRS-1:0][LINE_ADDR_W-1:0]      line_r;
-  logic [NUM_MSHRS-1:0]                       stale_r;
-  logic [NUM_MSHRS-1:0]                       bypass_r;
-  logic [NUM_MSHRS-1:0]                       error_r;
-  logic [NUM_MSHRS-1:0]                       old_r;
-  logic                                       fill_may_install;
-  logic [L1_SETS-1:0][L1_WAYS-1:0]            installed;
-  logic [L1_SETS-1:0][L1_WAYS-1:0]            fresh;
-  logic [L1_SETS-1:0][L1_WAYS-1:0]            fresh_r;
-  logic [L1_SETS-1:0][L1_WAYS-1:0]            stored;
-  logic [L1_SETS-1:0][L1_WAYS-1:0]            valid_past_r;
-  logic [L1_SETS-1:0][L1_WAYS-1:0][TAG_W-1:0] tag_past_r;
-  logic                                       fill_old_r;
-  logic                                       may_install_r;
-  logic [LINE_ADDR_W-1:0]                     install_line_r;
-  logic                                       started_r;
+  logic [  NUM_MSHRS-1:0][LINE_ADDR_W-1:0]            line_r;
+  logic [  NUM_MSHRS-1:0]                             stale_r;
+  logic [  NUM_MSHRS-1:0]                             bypass_r;
+  logic [  NUM_MSHRS-1:0]                             error_r;
+  logic [  NUM_MSHRS-1:0]                             old_r;
+  logic                                               fill_may_install;
+  logic [    L1_SETS-1:0][    L1_WAYS-1:0]            installed;
+  logic [    L1_SETS-1:0][    L1_WAYS-1:0]            fresh;
+  logic [    L1_SETS-1:0][    L1_WAYS-1:0]            fresh_r;
+  logic [    L1_SETS-1:0][    L1_WAYS-1:0]            stored;
+  logic [    L1_SETS-1:0][    L1_WAYS-1:0]            valid_past_r;
+  logic [    L1_SETS-1:0][    L1_WAYS-1:0][TAG_W-1:0] tag_past_r;
+  logic                                               fill_old_r;
+  logic                                               may_install_r;
+  logic [LINE_ADDR_W-1:0]                             install_line_r;
+  logic                                               started_r;
 
   always_ff @(posedge i_clk) begin
     for (int m = 0; m < NUM_MSHRS; m++) begin
@@ -326,8 +336,8 @@ module cws_lsu_fill_sva
       started_r <= 1'b1;
       fresh_r   <= fresh & ~stored;
     end
-    valid_past_r <= valid_r;
-    tag_past_r   <= tag_r;
+    valid_past_r   <= valid_r;
+    tag_past_r     <= tag_r;
     fill_old_r     <= old_r[fill_mshr];
     may_install_r  <= fill_may_install;
     install_line_r <= line_r[fill_mshr];
@@ -350,7 +360,8 @@ module cws_lsu_fill_sva
       a_install :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
           installed[s][w] |-> (may_install_r && (install_line_r == {tag_r[s][w], SET_W'(s)})))
-      else $error("cws_lsu_fill_sva: set %0d way %0d installed by a fill that may not install", s, w);
+      else
+        $error("cws_lsu_fill_sva: set %0d way %0d installed by a fill that may not install", s, w);
 
       a_fresh :
       assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[s][w] |-> fresh[s][w])
