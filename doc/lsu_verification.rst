@@ -119,7 +119,11 @@ the proof-size runs, one ``NAME SEED`` a line.
      - One to four targets on one line and a fifth that waits, a
        seventeenth line that waits for an MSHR, ``MSHR_FULL``
    * - ``lsu_eviction``
-     - Free ways filled first, a further line of the set replacing one
+     - Free ways filled first. After a hit on one line of a full set and a
+       miss on one more, a single micro-op looks up every line of the set
+       with the reads held and must miss exactly one, which is neither the
+       new line nor the line hit last (no pseudo-LRU replaces the line used
+       last). Every way is the hit line in turn.
    * - ``lsu_store_fill_in_flight``, ``lsu_load_after_store``
      - A store to a line whose fill is in flight, then a load of it from
        another warp; a load right behind a store of the same warp
@@ -141,9 +145,11 @@ the proof-size runs, one ``NAME SEED`` a line.
        after a fill's answer, with another agent writing the line after the
        fill's read, so a fill left valid returns old data
    * - ``lsu_shared_conflicts``, ``lsu_shared_subword_stores``
-     - Shared accesses without conflict, with 2- to 32-way conflicts and
-       broadcast, and back-to-back sub-word stores to one word from one and
-       two warps followed by a word load
+     - Shared accesses without conflict, with every degree from 1 to
+       ``NUM_LANES`` (``k`` lanes on ``k`` rows of one bank in a random lane
+       order, alone and with the other lanes broadcast on those words),
+       power-of-two conflicts and broadcast, and back-to-back sub-word stores
+       to one word from one and two warps followed by a word load
    * - ``lsu_merge_after_fill``
      - Finding L1 of the design review: with the L1 disabled, after a bypass
        load and after a failed read, a load of the line offered from 4
@@ -235,6 +241,12 @@ raised by the testbench's own state are sampled one cycle after the event.
 
 * ``c_pmt_full``: micro-ops in flight reach ``PMT_ENTRIES``.
 * ``c_mshr_full``: reads owed by the memory side reach ``NUM_MSHRS``.
+* ``c_targets_full``: in ``lsu_merge_limit``, one read serves
+  ``MSHR_TARGETS`` loads of a line and one more load waits, counted in
+  ``MSHR_FULL``.
+* ``c_mshr_wait``, ``c_mem_queue_full``: ``MSHR_FULL`` or ``MEM_STALL``
+  reads above 0 at a counter check, so an access waited for an MSHR or a
+  target, or found the memory request queue full.
 * ``c_request_held``, ``c_result_held``, ``c_mem_request_held``,
   ``c_mem_response_held``, ``c_response_while_result_held``: backpressure
   on every port.
@@ -242,10 +254,16 @@ raised by the testbench's own state are sampled one cycle after the event.
   ``c_error_mem_read``, ``c_error_mem_write``: every cause at the error port.
 * ``c_mem_read_error_answer``, ``c_mem_write_error_answer``,
   ``c_all_lanes_faulted``, ``c_two_error_lines``, ``c_error_count_several``.
-* ``g_conflict[k].c_conflict`` for ``k`` from 1 to ``NUM_LANES``: a shared
-  micro-op with ``k`` accesses accepted.
-* ``g_targets[k].c_targets`` for ``k`` from 1 to ``MSHR_TARGETS``: ``MERGES``
-  shows ``k`` micro-ops on one line in ``lsu_merge_limit``.
+* ``c_conflict_k`` for ``k`` from 1 to ``NUM_LANES``: a shared micro-op
+  with ``k`` accesses accepted. ``lsu_shared_conflicts`` accepts every
+  degree at both sizes.
+* ``c_targets_k`` for ``k`` from 1 to ``MSHR_TARGETS``: ``MERGES`` shows
+  ``k`` micro-ops on one line in ``lsu_merge_limit``.
+
+Each of the numbered points sits on a line of its own, because the coverage
+data adds up the points of one source line over generate instances. At the
+proof size ``c_targets_full`` cannot be hit, because the table holds only
+``PMT_ENTRIES`` (2) micro-ops, no more than one line's targets.
 * ``c_bypass_load``, ``c_reset_with_misses``,
   ``c_request_first_cycle_after_reset``.
 

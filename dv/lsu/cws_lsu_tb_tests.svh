@@ -83,6 +83,25 @@ function automatic lane_words_t addr_conflict(int k, int row_base = 0);
   return a;
 endfunction
 
+// Shared lanes with degree k: k lanes on k rows of one bank and every other
+// lane alone on a bank of its own, or with broadcast on those k words, over
+// a random lane order
+function automatic lane_words_t addr_degree(int k, int bank, bit broadcast);
+  lane_words_t a;
+  int order[NUM_LANES];
+  foreach (order[l]) order[l] = l;
+  for (int l = NUM_LANES - 1; l > 0; l--) begin
+    int pick = rng.range(0, l);
+    int keep = order[l];
+    order[l] = order[pick];
+    order[pick] = keep;
+  end
+  for (int i = 0; i < NUM_LANES; i++)
+  if (i < k || broadcast) a[order[i]] = shared_addr(bank, i % k);
+  else a[order[i]] = shared_addr(bank + i, i);
+  return a;
+endfunction
+
 // Micro-op with the given lane addresses and random store data. The
 // address is split between src0 and the immediate when random_imm is set.
 function automatic req_item_t make_req(int w, logic [OPCODE_W-1:0] opcode, lane_words_t addr,
@@ -685,11 +704,13 @@ task automatic test_hit_under_miss();
   final_checks();
 endtask
 
-// Merges up to the target limit, and one more that waits for the fill
+// Merges up to the target limit, and one more that waits for the fill.
+// The table must hold that many micro-ops at once, so at the proof size
+// the count stops at PMT_ENTRIES.
 task automatic test_merge_limit();
   longint merges, full;
   start_clean();
-  for (int k = 1; k <= MSHR_TARGETS + 1; k++) begin
+  for (int k = 1; k <= MSHR_TARGETS + 1 && k <= PMT_ENTRIES; k++) begin
     int line = 50 + k;
     int reads = mem.reads;
     mem.hold_reads = 1;
@@ -724,6 +745,7 @@ task automatic test_merge_limit();
              MSHR_TARGETS - 1
              ));
       if (full == 0) fail("merge: MSHR_FULL did not count the load that waited for a target");
+      else cover_test.targets_full = 1'b1;
     end
   end
   final_checks();
@@ -762,14 +784,17 @@ task automatic test_mshr_limit();
 endtask
 
 // Eviction in one set: a fill takes a free way first, so L1_WAYS lines of a
-// set stay together, and a further line replaces one of them. Which one
-// pseudo-LRU picks is free.
+// set stay together, and a further line replaces exactly one of them. Which
+// one pseudo-LRU picks is free, except that no pseudo-LRU replaces the line
+// used last, here a hit just before the new line's miss.
 task automatic test_eviction();
   int base_line = 5;
   int reads;
   start_clean();
-  for (int round = 0; round < 3; round++) begin
+  for (int round = 0; round < 3 * L1_WAYS; round++) begin
     int first = base_line + round;
+    int used = round % L1_WAYS;
+    line_t victim;
     invalidate_l1();
     for (int way = 0; way < L1_WAYS; way++)
     send_wait(make_req(way, LSU_LD_32, addr_line(same_set(first, way))));
@@ -777,15 +802,43 @@ task automatic test_eviction();
     for (int way = L1_WAYS - 1; way >= 0; way--)
     send_wait(make_req(way, LSU_LD_32, addr_line(same_set(first, way))));
     if (mem.reads != reads) fail("eviction: a line of a set with free ways was replaced");
-    // One more line replaces exactly one; it then hits, and of the others
-    // one misses on the way round
+
+    // One more line after a hit on line used
+    send_wait(make_req(1, LSU_LD_U16, addr_line(same_set(first, used), 2)));
     send_wait(make_req(0, LSU_LD_32, addr_line(same_set(first, L1_WAYS))));
+    if (mem.reads != reads + 1) fail("eviction: the new line did not read memory once");
+
+    // One micro-op looks up every line of the set with the reads held, so
+    // the lookups see the set as it stands: exactly one line is gone
     reads = mem.reads;
-    send_wait(make_req(1, LSU_LD_32, addr_line(same_set(first, L1_WAYS))));
-    if (mem.reads != reads) fail("eviction: the line just filled was not installed");
-    for (int way = 0; way < L1_WAYS; way++)
-    send_wait(make_req(way, LSU_LD_32, addr_line(same_set(first, (way + round) % L1_WAYS))));
-    if (mem.reads == reads) fail("eviction: L1_WAYS + 1 lines of one set all hit");
+    mem.hold_reads = 1;
+    begin
+      lane_words_t a = addr_line(same_set(first, 0));
+      lanes_t mask = '0;
+      for (int way = 0; way <= L1_WAYS; way++) begin
+        a[way] = line_addr(same_set(first, way)) + word_t'(4 * way);
+        mask[way] = 1'b1;
+      end
+      send(make_req(2, LSU_LD_32, a, mask));
+    end
+    wait_accepted(accepted + 1);
+    wait_cycles(40);
+    if (mem.reads != reads + 1) begin
+      fail($sformatf(
+           "eviction: %0d of %0d lines of a set missed after one replacement",
+           mem.reads - reads,
+           L1_WAYS + 1
+           ));
+    end else begin
+      victim = mem.read_log[mem.read_log.size()-1];
+      if (victim == line_of(line_addr(same_set(first, L1_WAYS))))
+        fail("eviction: the line just filled was not installed");
+      if (victim == line_of(line_addr(same_set(first, used))))
+        fail($sformatf("eviction: the fill replaced line %0d of the set, hit just before", used));
+    end
+    mem.hold_reads = 0;
+    wait_idle();
+
     // Lines of other sets are untouched
     reads = mem.reads;
     send_wait(make_req(2, LSU_LD_32, addr_line(same_set(first + 1, L1_WAYS + 2))));
@@ -1134,6 +1187,13 @@ task automatic test_shared_conflicts();
   for (int k = 1; k <= NUM_LANES; k *= 2) begin
     send_wait(make_req(0, LSU_STS_32, addr_conflict(k)));
     send_wait(make_req(1, LSU_LDS_32, addr_conflict(k)));
+  end
+  // Every degree from 1 to NUM_LANES: k lanes on k rows of one bank, the
+  // rest one to a bank, over a random lane order
+  for (int k = 1; k <= NUM_LANES; k++) begin
+    send_wait(make_req(k % NUM_WARPS, LSU_STS_32, addr_degree(k, k % SHARED_BANKS, 0)));
+    send_wait(make_req((k + 1) % NUM_WARPS, LSU_LDS_32, addr_degree(k, k % SHARED_BANKS, 0)));
+    send_wait(make_req((k + 2) % NUM_WARPS, LSU_LDS_32, addr_degree(k, k % SHARED_BANKS, 1)));
   end
   // Broadcast: every lane on one word, and groups on one word per bank
   send_wait(make_req(2, LSU_LDS_32, addr_same(shared_addr(7, 3))));

@@ -172,6 +172,9 @@ module tb_lsu;
   typedef struct packed {
     logic                  pmt_full;
     logic                  mshr_full;
+    logic                  mshr_wait;
+    logic                  targets_full;
+    logic                  mem_queue_full;
     logic [NUM_LANES:0]    conflict;
     logic [MSHR_TARGETS:1] targets;
     logic                  all_lanes_faulted;
@@ -753,6 +756,8 @@ module tb_lsu;
       fail($sformatf("counters: MISSES %0d, expected %0d", miss_count, misses));
     if (merges >= 0 && merge_count != merges)
       fail($sformatf("counters: MERGES %0d, expected %0d", merge_count, merges));
+    if (full > 0) cover_test.mshr_wait = 1'b1;
+    if (stall > 0) cover_test.mem_queue_full = 1'b1;
     // MSHR_FULL and MEM_STALL add at most one a cycle between them
     if (!counters_paused && full + stall > cycle - counters_cleared_cycle)
       fail($sformatf(
@@ -992,6 +997,12 @@ module tb_lsu;
   cover property (@(posedge clk) disable iff (!rst_n) cover_pulse.pmt_full);
   c_mshr_full :
   cover property (@(posedge clk) disable iff (!rst_n) cover_pulse.mshr_full);
+  // An access waited for an MSHR or a target, or for room in the memory
+  // request queue, as the unit's own counters show
+  c_mshr_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_pulse.mshr_wait);
+  c_mem_queue_full :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_pulse.mem_queue_full);
   c_request_held :
   cover property (@(posedge clk) disable iff (!rst_n) req_valid && !req_ready);
   c_result_held :
@@ -1030,17 +1041,60 @@ module tb_lsu;
   c_error_count_several :
   cover property (@(posedge clk) disable iff (!rst_n) cover_pulse.err_count_several);
 
-  // Shared conflict degree of every accepted shared micro-op
-  for (genvar k = 1; k <= NUM_LANES; k++) begin : g_conflict
-    c_conflict :
-    cover property (@(posedge clk) disable iff (!rst_n) cover_pulse.conflict[k]);
+  // Shared conflict degree of every accepted shared micro-op, and micro-ops
+  // on one line as the merge test shows them through MERGES. Each point has
+  // its own line, because the coverage data adds up the points of one line
+  // over generate instances.
+  `define CWS_TB_COVER_DEGREE(K) \
+  if (K <= NUM_LANES) begin : g_conflict_``K \
+    c_conflict_``K : cover property (@(posedge clk) disable iff (!rst_n) cover_pulse.conflict[K]); \
   end
+  `define CWS_TB_COVER_TARGETS(K) \
+  if (K <= MSHR_TARGETS) begin : g_targets_``K \
+    c_targets_``K : cover property (@(posedge clk) disable iff (!rst_n) cover_pulse.targets[K]); \
+  end
+  `CWS_TB_COVER_DEGREE(1)
+  `CWS_TB_COVER_DEGREE(2)
+  `CWS_TB_COVER_DEGREE(3)
+  `CWS_TB_COVER_DEGREE(4)
+  `CWS_TB_COVER_DEGREE(5)
+  `CWS_TB_COVER_DEGREE(6)
+  `CWS_TB_COVER_DEGREE(7)
+  `CWS_TB_COVER_DEGREE(8)
+  `CWS_TB_COVER_DEGREE(9)
+  `CWS_TB_COVER_DEGREE(10)
+  `CWS_TB_COVER_DEGREE(11)
+  `CWS_TB_COVER_DEGREE(12)
+  `CWS_TB_COVER_DEGREE(13)
+  `CWS_TB_COVER_DEGREE(14)
+  `CWS_TB_COVER_DEGREE(15)
+  `CWS_TB_COVER_DEGREE(16)
+  `CWS_TB_COVER_DEGREE(17)
+  `CWS_TB_COVER_DEGREE(18)
+  `CWS_TB_COVER_DEGREE(19)
+  `CWS_TB_COVER_DEGREE(20)
+  `CWS_TB_COVER_DEGREE(21)
+  `CWS_TB_COVER_DEGREE(22)
+  `CWS_TB_COVER_DEGREE(23)
+  `CWS_TB_COVER_DEGREE(24)
+  `CWS_TB_COVER_DEGREE(25)
+  `CWS_TB_COVER_DEGREE(26)
+  `CWS_TB_COVER_DEGREE(27)
+  `CWS_TB_COVER_DEGREE(28)
+  `CWS_TB_COVER_DEGREE(29)
+  `CWS_TB_COVER_DEGREE(30)
+  `CWS_TB_COVER_DEGREE(31)
+  `CWS_TB_COVER_DEGREE(32)
+  `CWS_TB_COVER_TARGETS(1)
+  `CWS_TB_COVER_TARGETS(2)
+  `CWS_TB_COVER_TARGETS(3)
+  `CWS_TB_COVER_TARGETS(4)
+  `undef CWS_TB_COVER_DEGREE
+  `undef CWS_TB_COVER_TARGETS
 
-  // Targets on one line as the merge test shows them through MERGES
-  for (genvar k = 1; k <= MSHR_TARGETS; k++) begin : g_targets
-    c_targets :
-    cover property (@(posedge clk) disable iff (!rst_n) cover_pulse.targets[k]);
-  end
+  // One more load waits with every target of the line's MSHR taken
+  c_targets_full :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_pulse.targets_full);
 
   // Other cases
   c_bypass_load :
