@@ -117,7 +117,9 @@ the proof-size runs, one ``NAME SEED`` a line.
        returning while a miss is held
    * - ``lsu_merge_limit``, ``lsu_mshr_limit``
      - One to four targets on one line and a fifth that waits, a
-       seventeenth line that waits for an MSHR, ``MSHR_FULL``
+       seventeenth line that waits for an MSHR, ``MSHR_FULL``. At the proof
+       size the table holds two micro-ops, so the merge test stops at two
+       targets.
    * - ``lsu_eviction``
      - Free ways filled first. After a hit on one line of a full set and a
        miss on one more, a single micro-op looks up every line of the set
