@@ -262,15 +262,20 @@ raised by the testbench's own state are sampled one cycle after the event.
 * ``c_targets_k`` for ``k`` from 1 to ``MSHR_TARGETS``: ``MERGES`` shows
   ``k`` micro-ops on one line in ``lsu_merge_limit``.
 
-Each of the numbered points sits on a line of its own, because the coverage
-data adds up the points of one source line over generate instances. At the
-proof size ``c_targets_full`` cannot be hit, because the table holds only
-``PMT_ENTRIES`` (2) micro-ops, no more than one line's targets.
 * ``c_bypass_load``, ``c_reset_with_misses``,
   ``c_request_first_cycle_after_reset``.
 
+Each of the numbered points sits on a line of its own, because the coverage
+data adds up the points of one source line over generate instances. At the
+proof size ``c_targets_full`` cannot be hit, because the table holds only
+``PMT_ENTRIES`` (2) micro-ops, no more than one line's targets. With both
+lists run, every point is hit at the full size, and every point but
+``c_targets_full`` and ``c_mem_response_held`` at the proof size, where the
+unit took every memory response in the cycle it was offered.
+
 These points need the unit's internal state and are left to the RTL's own
-cover properties: the memory request queue, the fill buffer, the two skid
+cover properties: the memory request queue full in the cycle it fills (the
+testbench sees it only through ``MEM_STALL``), the fill buffer, the two skid
 buffers and the completion FIFO full; an MSHR with each number of targets;
 a fill of a stale MSHR reaching the lookup; a fill taking the lookup while
 an access waits; a shared access forwarded from the sub-word write-back
