@@ -2,7 +2,7 @@
 # the RTL (make equivalence) and simulation of the netlist (make gatesim)
 
 GATE_DIR = $(or $(BUILD),build)/gate
-GATE_TOP := cws_top
+GATE_TOP := $(SYNTH_TOP)
 GATE_CLOCKS := i_clk
 
 # Netlists that are proved. The layout and full sizes are synthesized again
@@ -18,7 +18,9 @@ EQCHECK_SCRIPT := tools/eqcheck_run.sh
 
 # Size that is simulated, its test and seed
 GATESIM_SIZE ?= layout
-GATESIM_TEST ?= smoke
+GATESIM_TEST_top := smoke
+GATESIM_TEST_lsu := lsu_smoke
+GATESIM_TEST ?= $(GATESIM_TEST_$(BLOCK))
 GATESIM_SEED ?= 1
 GATESIM_TIMEOUT_S ?= 3600
 
@@ -32,7 +34,21 @@ GATE_CELL_MODELS := \
   asap7sc7p5t_SIMPLE_RVT_TT_201020.v
 GATE_MACRO_MODELS := rtl/cws_macros.f
 GATE_SHELL := dv/gate/cws_top_gate.sv
-GATE_RESET_TB := dv/gate/tb_gate_reset.sv
+
+# Testbench, its top and the reset check of each block. The load-store
+# unit's netlist keeps its name, since its testbench sets no parameter, and
+# its ports read the unit's package.
+GATESIM_TB_FILES_top := dv/tb/files.f
+GATESIM_TB_FILES_lsu := dv/lsu/files.f
+GATESIM_TB_TOP_top := tb_top
+GATESIM_TB_TOP_lsu := tb_lsu
+GATE_RESET_TB_top := dv/gate/tb_gate_reset.sv
+GATE_RESET_TB_lsu := dv/gate/tb_lsu_gate_reset.sv
+GATE_RESET_TOP_top := tb_gate_reset
+GATE_RESET_TOP_lsu := tb_lsu_gate_reset
+GATE_PACKAGES_top := rtl/cws_pkg.sv $(GATE_SHELL)
+GATE_PACKAGES_lsu := rtl/cws_pkg.sv rtl/lsu/cws_lsu_pkg.sv
+GATE_RESET_TB := $(GATE_RESET_TB_$(BLOCK))
 
 # Four states from unknown: no random start values, timing off
 GATESIM_FLAGS := -nospecify
@@ -43,7 +59,7 @@ GATE_SOURCES = $(shell cat $(SYNTH_FILE_LIST) 2>/dev/null) $(wildcard $(SYNTH_FI
 gate_work = $(GATE_DIR)/$(1)$(BUILD_TAG)
 
 $(call gate_work,%)/synth/$(GATE_TOP).v: $(GATE_SOURCES)
-	@$(MAKE) --no-print-directory synth SYNTH_SIZE=$* DIVERGENCE=$(DIVERGENCE) SYNTH_SETUP_CHECK=0 \
+	@$(MAKE) --no-print-directory synth SYNTH_SIZE=$* BLOCK=$(BLOCK) DIVERGENCE=$(DIVERGENCE) SYNTH_SETUP_CHECK=0 \
 	  SYNTH_DIR=$(call gate_work,$*)/synth SYNTH_STAGES=$(call gate_work,$*)/synth/stages
 
 .PHONY: equivalence gatesim
@@ -53,7 +69,7 @@ equivalence: $(if $(BUILD_ERROR),,$(foreach size,$(filter-out routed,$(EQCHECK_S
 	$(call need,$(SYNTHESIS) $(EQUIVALENCE))
 	@status=0; \
 	for size in $(EQCHECK_SIZES); do \
-	  echo "eqcheck: $(DIVERGENCE) build, $$size size"; \
+	  echo "eqcheck: $(SYNTH_BUILD_NAME), $$size size"; \
 	  case $$size in \
 	    full) defines='$(SYNTH_DEFINES_full)' ;; \
 	    layout) defines='$(SYNTH_DEFINES_layout)' ;; \
@@ -86,9 +102,13 @@ GATESIM_DIVERGENCE_barrier := DIV_BARRIER
 # The testbench picks its build by a define of its own, as make test gives it
 GATESIM_TB_DEFINES_stack :=
 GATESIM_TB_DEFINES_barrier := +define+CWS_DIV_BARRIER
-GATESIM_DEFINES = $(addprefix +define+,$(SYNTH_DEFINES_$(GATESIM_SIZE))) \
-  +define+CWS_NETLIST_DIVERGENCE=$(GATESIM_DIVERGENCE_$(DIVERGENCE)) \
+GATESIM_BLOCK_DEFINES_top = +define+CWS_NETLIST_DIVERGENCE=$(GATESIM_DIVERGENCE_$(DIVERGENCE)) \
   $(GATESIM_TB_DEFINES_$(DIVERGENCE))
+GATESIM_BLOCK_DEFINES_lsu :=
+GATESIM_DEFINES = $(addprefix +define+,$(SYNTH_DEFINES_$(GATESIM_SIZE))) $(GATESIM_BLOCK_DEFINES_$(BLOCK))
+# The issue stage's netlist is renamed for its shell
+GATESIM_NETLIST_NAME_top := $(GATE_TOP)_netlist
+GATESIM_NETLIST_NAME_lsu := $(GATE_TOP)
 
 gatesim: $(if $(BUILD_ERROR),,$(GATESIM_NETLIST))
 	$(call check_build,gatesim)
@@ -98,19 +118,18 @@ gatesim: $(if $(BUILD_ERROR),,$(GATESIM_NETLIST))
 	  [ -f $$model ] || { echo "gatesim: cell model $$model not found (is FLOW_HOME set?)" >&2; exit 1; }; \
 	done
 	@rm -rf $(GATESIM_DIR) && mkdir -p $(GATESIM_DIR)
-	@sed 's/^module $(GATE_TOP)(/module $(GATE_TOP)_netlist(/' $(GATESIM_NETLIST) >$(GATESIM_DIR)/netlist.v
-	@grep -q '^module $(GATE_TOP)_netlist(' $(GATESIM_DIR)/netlist.v \
+	@sed 's/^module $(GATE_TOP)(/module $(GATESIM_NETLIST_NAME_$(BLOCK))(/' $(GATESIM_NETLIST) >$(GATESIM_DIR)/netlist.v
+	@grep -q '^module $(GATESIM_NETLIST_NAME_$(BLOCK))(' $(GATESIM_DIR)/netlist.v \
 	  || { echo "gatesim: no module $(GATE_TOP) in $(GATESIM_NETLIST)" >&2; exit 1; }
 	@{ printf '%s\n' $(addprefix $(ASAP7_CELL_MODEL_DIR)/,$(GATE_CELL_MODELS)); \
 	  echo '-f $(GATE_MACRO_MODELS)'; \
-	  echo 'rtl/cws_pkg.sv'; \
-	  echo '$(GATE_SHELL)'; \
+	  printf '%s\n' $(GATE_PACKAGES_$(BLOCK)); \
 	  echo '$(GATESIM_DIR)/netlist.v'; } >$(GATESIM_DIR)/gate.f
 	@status=0; \
-	echo "gatesim: test $(GATESIM_TEST) on the $(DIVERGENCE) build's $(GATESIM_SIZE) netlist"; \
+	echo "gatesim: test $(GATESIM_TEST) on the $(SYNTH_BUILD_NAME)'s $(GATESIM_SIZE) netlist"; \
 	start=$$(date +%s); \
-	timeout $(GATESIM_TIMEOUT_S) $(SIMULATOR) sim $(GATESIM_FLAGS) $(GATESIM_DEFINES) -f $(GATESIM_DIR)/gate.f -f dv/tb/files.f \
-	  --top tb_top --seed $(GATESIM_SEED) +test=$(GATESIM_TEST) +seed=$(GATESIM_SEED) \
+	timeout $(GATESIM_TIMEOUT_S) $(SIMULATOR) sim $(GATESIM_FLAGS) $(GATESIM_DEFINES) -f $(GATESIM_DIR)/gate.f -f $(GATESIM_TB_FILES_$(BLOCK)) \
+	  --top $(GATESIM_TB_TOP_$(BLOCK)) --seed $(GATESIM_SEED) +test=$(GATESIM_TEST) +seed=$(GATESIM_SEED) \
 	  >$(GATESIM_DIR)/test.log 2>&1; \
 	result=$$?; \
 	if [ $$result -eq 0 ] && grep -q '^PASS: $(GATESIM_TEST)' $(GATESIM_DIR)/test.log; then \
@@ -122,7 +141,7 @@ gatesim: $(if $(BUILD_ERROR),,$(GATESIM_NETLIST))
 	echo "gatesim: control outputs after reset from unknown state"; \
 	start=$$(date +%s); \
 	timeout $(GATESIM_TIMEOUT_S) $(SIMULATOR) sim $(GATESIM_FLAGS) $(GATESIM_DEFINES) -f $(GATESIM_DIR)/gate.f $(GATE_RESET_TB) \
-	  --top tb_gate_reset --seed $(GATESIM_SEED) >$(GATESIM_DIR)/reset.log 2>&1; \
+	  --top $(GATE_RESET_TOP_$(BLOCK)) --seed $(GATESIM_SEED) >$(GATESIM_DIR)/reset.log 2>&1; \
 	result=$$?; \
 	if [ $$result -eq 0 ] && grep -q '^PASS: gate reset' $(GATESIM_DIR)/reset.log; then \
 	  echo "gatesim: PASS reset in $$(( $$(date +%s) - start )) s"; \

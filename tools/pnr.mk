@@ -1,7 +1,12 @@
 # Layout of the selected build at the layout size on ASAP7 (make pnr)
 
-PNR_CONFIG := syn/config.mk
-PNR_SDC := syn/layout.sdc
+# Each block has its own layout settings and constraints
+PNR_CONFIG_top := syn/config.mk
+PNR_CONFIG_lsu := syn/lsu_config.mk
+PNR_SDC_top := syn/layout.sdc
+PNR_SDC_lsu := syn/lsu_layout.sdc
+PNR_CONFIG := $(PNR_CONFIG_$(BLOCK))
+PNR_SDC := $(PNR_SDC_$(BLOCK))
 PNR_REPORT_TCL := syn/layout_report.tcl
 PNR_REPORT := tools/pnr_report.sh
 PNR_DIR := build/pnr$(BUILD_TAG)
@@ -10,10 +15,10 @@ PNR_CORES ?= $(shell nproc)
 
 # Netlist of the layout size and what it is made from
 PNR_SYNTH_DIR := build/synth/layout$(BUILD_TAG)
-PNR_NETLIST := $(PNR_SYNTH_DIR)/cws_top.v
+PNR_NETLIST := $(PNR_SYNTH_DIR)/$(SYNTH_TOP).v
 PNR_SOURCES = $(shell cat $(SYNTH_FILE_LIST) 2>/dev/null | sed -e 's/\#.*//' -e 's://.*::' | grep -v '^[[:space:]]*$$')
 PNR_SYNTH_INPUTS = $(wildcard $(SYNTH_FILE_LIST)) $(PNR_SOURCES) \
-  tools/synth.mk tools/synth.tcl $(SYNTH_SDC)
+  tools/synth.mk $(SYNTH_SCRIPT) $(SYNTH_SDC)
 
 # Clock latency of the neighbours, as the layout constraints give it. The
 # report checks it against the smallest insertion delay of our own tree.
@@ -35,21 +40,21 @@ PNR_SIGNOFF = { $(PNR_FLOW) run RUN_SCRIPT=$(abspath $(PNR_REPORT_TCL)) RUN_LOG_
     >$(PNR_DIR)/signoff.log 2>&1 \
   || { tail -n 20 $(PNR_DIR)/signoff.log >&2; echo "pnr: the sign-off report did not run" >&2; false; }; } \
   && bash $(PNR_REPORT) $(PNR_DIR) "$$(cat $(PNR_DIR)/flow_seconds 2>/dev/null || echo '?')" \
-    "$(PNR_NEIGHBOUR_LATENCY)"
+    "$(PNR_NEIGHBOUR_LATENCY)" $(SYNTH_TOP)
 
 .PHONY: pnr pnr-report
 
 # The layout times the netlist itself, so a synthesis estimate that
 # misses setup does not stop it.
 $(PNR_NETLIST): $(PNR_SYNTH_INPUTS)
-	$(MAKE) --no-print-directory synth SYNTH_SIZE=layout DIVERGENCE=$(DIVERGENCE) SYNTH_SETUP_CHECK=0
+	$(MAKE) --no-print-directory synth SYNTH_SIZE=layout BLOCK=$(BLOCK) DIVERGENCE=$(DIVERGENCE) SYNTH_SETUP_CHECK=0
 
 pnr: $(if $(BUILD_ERROR),,$(PNR_NETLIST))
 	$(call check_build,pnr)
 	@command -v $(ROUTER) >/dev/null 2>&1 || { echo "pnr: $(ROUTER) is not on PATH" >&2; exit 1; }
 	@[ -n "$(FLOW_HOME)" ] && [ -f "$(FLOW_HOME)/Makefile" ] || { echo "pnr: FLOW_HOME does not hold the flow" >&2; exit 1; }
 	@rm -rf $(addprefix $(PNR_DIR)/,results reports logs objects) && mkdir -p $(PNR_DIR)
-	@echo "pnr: $(DIVERGENCE) build, flow to '$(PNR_FLOW_TARGET)' on $(PNR_CORES) cores, log in $(PNR_DIR)/flow.log"
+	@echo "pnr: $(SYNTH_BUILD_NAME), flow to '$(PNR_FLOW_TARGET)' on $(PNR_CORES) cores, log in $(PNR_DIR)/flow.log"
 	@start=$$(date +%s); \
 	$(PNR_FLOW) $(PNR_FLOW_TARGET) >$(PNR_DIR)/flow.log 2>&1; status=$$?; \
 	echo $$(( $$(date +%s) - start )) >$(PNR_DIR)/flow_seconds; \

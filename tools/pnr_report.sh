@@ -1,13 +1,13 @@
 #!/usr/bin/env bash
 # Summary of one layout run; fails on any violation or a missing report
-# Usage: pnr_report.sh PNR_DIR SECONDS NEIGHBOUR_LATENCY
+# Usage: pnr_report.sh PNR_DIR SECONDS NEIGHBOUR_LATENCY [DESIGN]
 set -uo pipefail
 
 dir=$1
 seconds=$2
 neighbour_latency=${3:-}
 platform=asap7
-design=cws_top
+design=${4:-cws_top}
 reports=$dir/reports/$platform/$design/base
 logs=$dir/logs/$platform/$design/base
 signoff=$reports/signoff

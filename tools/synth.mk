@@ -15,6 +15,15 @@ BUILD_TAG_stack :=
 BUILD_TAG_barrier := -barrier
 BUILD_TAG := $(BUILD_TAG_$(DIVERGENCE))
 
+# Block: BLOCK=top (the issue stage, the default) or BLOCK=lsu (the
+# load-store unit alone, from its own file list, constraints and script, in
+# folders such as build/synth/full-lsu). DIVERGENCE does not apply to the
+# load-store unit.
+BLOCK ?= top
+SYNTH_BUILD_NAME_top = $(DIVERGENCE) build
+SYNTH_BUILD_NAME_lsu = load-store unit
+SYNTH_BUILD_NAME = $(SYNTH_BUILD_NAME_$(BLOCK))
+
 # Design and size: SYNTH_SIZE=layout gives the reduced layout size
 SYNTH_TOP ?= cws_top
 SYNTH_FILE_LIST ?= $(SYNTH_FILE_LIST_$(DIVERGENCE))
@@ -24,14 +33,41 @@ SYNTH_RESET ?= i_rst_n
 SYNTH_SIZE ?= full
 SYNTH_DEFINES_full := CWS_ASAP7_MACROS
 SYNTH_DEFINES_layout := CWS_ASAP7_MACROS CWS_SIZE_LAYOUT
+SYNTH_REPORT_BLOCK := top
+# Worst setup slack that a full check asks for, in ps
+SYNTH_SETUP_MARGIN := 0
+# Period that the netlist is built for, in ps, where the script reads it;
+# empty builds for the constraints' own clock
+SYNTH_BUILD_PERIOD :=
+
+ifeq ($(BLOCK),lsu)
+SYNTH_TOP := cws_lsu
+SYNTH_FILE_LIST := rtl/cws_lsu.f
+SYNTH_PARAMETERS :=
+SYNTH_SDC := syn/lsu_constraints.sdc
+SYNTH_SCRIPT := tools/synth_lsu.tcl
+SYNTH_REPORT_BLOCK := lsu
+# The architecture's 10% of the 2,500 ps period
+SYNTH_SETUP_MARGIN := 250
+# The period less the setup uncertainty and the margin. At the constraints'
+# own clock the synthesis trades every picosecond past zero for area and
+# leaves no margin.
+SYNTH_BUILD_PERIOD := 2150
+BUILD_TAG := -lsu
+endif
+
 SYNTH_DIR = build/synth/$(SYNTH_SIZE)$(BUILD_TAG)
 
 # Unknown build or missing file list, checked first by every target of a build
-BUILD_ERROR := $(strip \
+BUILD_ERROR_top := $(strip \
   $(if $(and $(filter 1,$(words $(DIVERGENCE))),$(filter stack barrier,$(DIVERGENCE))), \
     $(if $(wildcard $(SYNTH_FILE_LIST)),, \
       the $(DIVERGENCE) build is not available ($(SYNTH_FILE_LIST) does not exist)), \
     unknown build DIVERGENCE='$(DIVERGENCE)' (stack or barrier)))
+BUILD_ERROR_lsu := $(if $(wildcard $(SYNTH_FILE_LIST)),, \
+  the load-store unit is not available ($(SYNTH_FILE_LIST) does not exist))
+BUILD_ERROR := $(strip $(if $(and $(filter 1,$(words $(BLOCK))),$(filter top lsu,$(BLOCK))), \
+  $(BUILD_ERROR_$(BLOCK)), unknown block BLOCK='$(BLOCK)' (top or lsu)))
 check_build = @$(if $(BUILD_ERROR),echo "$(1): $(BUILD_ERROR)" >&2; exit 1,true)
 
 # Slow corner of the platform, RVT, macros last
@@ -47,6 +83,10 @@ SYNTH_CELL_LIBS := \
 SYNTH_MACROS := fakeram7_128x64
 SYNTH_MACROS += fakeram7_256x32
 SYNTH_MACROS += fakeram7_64x256
+# The load-store unit's L1 data array; the issue stage's runs do not read it
+ifeq ($(BLOCK),lsu)
+SYNTH_MACROS += fakeram7_256x256
+endif
 SYNTH_MACRO_LIBS = $(addsuffix .lib,$(SYNTH_MACROS))
 SYNTH_LIBS = $(addprefix $(ASAP7_LIB_DIR)/,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS))
 SYNTH_DONT_USE ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
@@ -73,13 +113,15 @@ synth:
 	  [ -f $$lib ] || { echo "synth: library $$lib not found (is FLOW_HOME set?)" >&2; exit 1; }; \
 	done
 	@rm -rf $(SYNTH_DIR) && mkdir -p $(SYNTH_DIR)
-	@echo "synth: $(DIVERGENCE) build, $(SYNTH_SIZE) size, log in $(SYNTH_DIR)/synth.log"
+	@echo "synth: $(SYNTH_BUILD_NAME), $(SYNTH_SIZE) size, log in $(SYNTH_DIR)/synth.log"
 	@start=$$(date +%s); \
 	SYNTH_TOP='$(SYNTH_TOP)' SYNTH_FILE_LIST='$(SYNTH_FILE_LIST)' \
 	SYNTH_PARAMETERS='$(SYNTH_PARAMETERS)' SYNTH_DEFINES='$(SYNTH_DEFINES_$(SYNTH_SIZE))' SYNTH_LIBS='$(SYNTH_LIBS)' \
 	SYNTH_DONT_USE='$(SYNTH_DONT_USE)' SYNTH_SDC='$(SYNTH_SDC)' SYNTH_RESET='$(SYNTH_RESET)' \
 	SYNTH_THREADS='$(SYNTH_THREADS)' SYNTH_EFFORT='$(SYNTH_EFFORT)' \
 	SYNTH_PATH_COUNT='$(SYNTH_PATH_COUNT)' SYNTH_OUT='$(SYNTH_DIR)' SYNTH_STAGES='$(SYNTH_STAGES)' \
+	SYNTH_BUILD_PERIOD='$(SYNTH_BUILD_PERIOD)' SYNTH_SETUP_MARGIN='$(SYNTH_SETUP_MARGIN)' \
 	  $(SYNTHESIS) --run-record $(SYNTH_DIR)/run.json $(SYNTH_SCRIPT) >$(SYNTH_DIR)/synth.log 2>&1 \
 	  || { tail -n 20 $(SYNTH_DIR)/synth.log >&2; echo "synth: FAILED, see $(SYNTH_DIR)/synth.log" >&2; exit 1; }; \
-	bash $(SYNTH_REPORT) $(SYNTH_DIR) $(SYNTH_DIR)/synth.log $$(( $$(date +%s) - start )) $(SYNTH_SETUP_CHECK)
+	bash $(SYNTH_REPORT) $(SYNTH_DIR) $(SYNTH_DIR)/synth.log $$(( $$(date +%s) - start )) $(SYNTH_SETUP_CHECK) \
+	  $(SYNTH_REPORT_BLOCK) $(SYNTH_SETUP_MARGIN)

@@ -1,12 +1,16 @@
 #!/usr/bin/env bash
 # Summary of one synthesis run; fails where a report is missing or unreadable
-# Usage: synth_report.sh REPORT_DIR LOG SECONDS [SETUP_CHECK]
+# Usage: synth_report.sh REPORT_DIR LOG SECONDS [SETUP_CHECK [BLOCK [MARGIN_PS]]]
+# BLOCK is top (the issue stage) or lsu (the load-store unit), and the setup
+# check asks for a worst slack of at least MARGIN_PS.
 set -euo pipefail
 
 dir=$1
 log=$2
 seconds=$3
 setup_check=${4:-1}
+block=${5:-top}
+margin=${6:-0}
 status=0
 
 fail() {
@@ -94,12 +98,26 @@ echo "  Slacks are by ideal clock and fan-out wires, hold is not timed."
 echo
 path_section paths.txt "Worst paths" 5
 echo
-path_section path_issue_pick.txt "Issue pick, from the scheduler" 1
-path_section path_issue_pick_in.txt "Issue pick, registers into the scheduler" 1
-echo
-path_section path_bank_request.txt "Operand read, requests into the banks" 1
-path_section path_operand_read.txt "Operand read, from the banks" 1
-path_section path_operand_dispatch.txt "Operand read, collectors to port registers" 1
+case $block in
+  top)
+    path_section path_issue_pick.txt "Issue pick, from the scheduler" 1
+    path_section path_issue_pick_in.txt "Issue pick, registers into the scheduler" 1
+    echo
+    path_section path_bank_request.txt "Operand read, requests into the banks" 1
+    path_section path_operand_read.txt "Operand read, from the banks" 1
+    path_section path_operand_dispatch.txt "Operand read, collectors to port registers" 1
+    ;;
+  lsu)
+    path_section path_a3_l1.txt "A3 lookup, into the L1's registers" 1
+    path_section path_a3_memq.txt "A3 lookup, into the memory request queue" 1
+    echo
+    path_section path_a5_array.txt "A5 line select, from the L1 data macros" 1
+    path_section path_a5_line.txt "A5 line select, from the L1 into the PMT" 1
+    ;;
+  *)
+    fail "unknown block '$block'"
+    ;;
+esac
 echo
 path_section path_inputs.txt "From the input ports" 1
 echo
@@ -116,4 +134,21 @@ if [[ $wns =~ ^- ]]; then
   fi
   echo "synth: FAILED, setup timing is violated at the constrained clock" >&2
   exit 1
+fi
+# The margin is checked on the worst path, since the WNS report stops at zero
+if [ "$margin" != "0" ]; then
+  worst=$(awk '/^Endpoint / { print $NF; exit }' "$dir/paths.txt")
+  if ! [[ $worst =~ ^-?[0-9]+(\.[0-9]+)?$ ]]; then
+    echo "synth: FAILED, no worst slack in paths.txt to check the $margin ps margin against" >&2
+    exit 1
+  fi
+  if awk -v w="$worst" -v m="$margin" 'BEGIN { exit !(w < m) }'; then
+    if [ "$setup_check" = "0" ]; then
+      echo "synth: worst setup slack is $worst ps, short of the $margin ps margin, not checked in this run (SYNTH_SETUP_CHECK=0)" >&2
+      exit 0
+    fi
+    echo "synth: FAILED, worst setup slack $worst ps is short of the $margin ps margin" >&2
+    exit 1
+  fi
+  echo "synth: worst setup slack $worst ps, margin of $margin ps met"
 fi
