@@ -258,6 +258,13 @@ module cws_lsu_agu
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_pmt_init_valid && (faulted != '0)) |-> faulted[o_pmt_init.fault.lane])
   else $error("cws_lsu_agu: recorded fault lane did not fault");
+
+  // Cover points
+  c_port_buffer_full :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) !request_ready);
+
+  c_split_buffer_full :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) !out_ready);
 `endif
 
 endmodule

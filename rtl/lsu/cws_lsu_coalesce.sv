@@ -183,6 +183,10 @@ module cws_lsu_coalesce
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (emit && !i_uop.op.store) |-> (access.byte_en == '0))
   else $error("cws_lsu_coalesce: load access with byte enables");
+
+  // Cover points
+  c_access_buffer_full :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) !access_room);
 `endif
 
 endmodule

@@ -625,6 +625,32 @@ module cws_lsu_l1
       fill_way_match
   ))
   else $error("cws_lsu_l1: a line is held twice in its set");
+
+  // Cover points
+  c_fill_buffer_full :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      fill_count_r == FILL_COUNT_W'(FILL_ENTRIES));
+
+  c_stale_fill :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      fill_active && fill_first && mshr_stale_r[fill_mshr] && !mshr_bypass_r[fill_mshr]);
+
+  c_fill_while_access_waits :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) fill_active && i_access_valid);
+
+  c_fill_replaces_copy :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) fill_install && fill_present);
+
+  c_fill_evicts :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      fill_install && !fill_present && (set_valid == '1));
+
+  // A fill that starts on an MSHR with each number of targets
+  for (genvar k = 1; k <= MSHR_TARGETS; k++) begin : g_targets
+    c_targets :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n)
+        fill_active && fill_first && (mshr_count_r[fill_mshr] == COUNT_W'(k)));
+  end
 `endif
 
 endmodule

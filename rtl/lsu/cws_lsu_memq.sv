@@ -151,6 +151,10 @@ module cws_lsu_memq
   a_ready_low_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_mem_resp_ready)
   else $error("cws_lsu_memq: response ready high in reset");
+
+  // Cover points
+  c_queue_full :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) count_r == COUNT_W'(MEMQ_ENTRIES));
 `endif
 
 endmodule

@@ -515,6 +515,11 @@ module cws_lsu_pmt
   a_no_result_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_result_valid)
   else $error("cws_lsu_pmt: result offered after a reset edge");
+
+  // Cover points
+  c_completion_fifo_full :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      fifo_count_r == FIFO_COUNT_W'(PMT_ENTRIES));
 `endif
 
 endmodule

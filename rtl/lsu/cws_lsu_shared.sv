@@ -387,6 +387,11 @@ module cws_lsu_shared
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       hold |-> (a4_valid_r && ((a4_merge_r & ~check_read_r) == '0)))
   else $error("cws_lsu_shared: merge without a read of its bank");
+
+  // Cover points
+  c_forward_from_write_back :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      a4_valid_r && ((forward & check_read_r) != '0));
 `endif
 
 endmodule
