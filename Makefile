@@ -73,12 +73,36 @@ include model/model.mk
 
 .PHONY: ci lint elab test check-tools
 
-# Every target runs, so one CI run reports every failure.
+# Every target runs, so one CI run reports every failure. Formal proofs and
+# mutants run beside the tests, each on CI_SIDE_JOBS cores, and coverage
+# follows the tests. Each target's output is printed whole and in this
+# order as soon as it and the ones before it are done.
+CI_TARGETS := lint elab test formal mutants coverage
+CI_DIR := $(BUILD)/ci
+CI_SIDE_JOBS ?= $(shell echo $$(( ($(NPROC) + 1) / 2 )))
+
 ci:
-	@status=0; \
-	for target in lint elab test formal mutants coverage; do \
-	  $(MAKE) --no-print-directory $$target || status=1; \
+	@rm -rf $(CI_DIR) && mkdir -p $(CI_DIR); \
+	step() { \
+	  name=$$1; shift; start=$$(date +%s); \
+	  "$$@" >$(CI_DIR)/$$name.log 2>&1; \
+	  echo "$$? $$(( $$(date +%s) - start ))" >$(CI_DIR)/$$name.tmp && mv $(CI_DIR)/$$name.tmp $(CI_DIR)/$$name.status; \
+	}; \
+	step lint $(MAKE) --no-print-directory lint & \
+	step elab $(MAKE) --no-print-directory elab & \
+	step formal $(MAKE) --no-print-directory formal FORMAL_JOBS=$(CI_SIDE_JOBS) & \
+	step mutants env MUTANT_JOBS=$(CI_SIDE_JOBS) $(MAKE) --no-print-directory mutants & \
+	{ step test $(MAKE) --no-print-directory test; \
+	  step coverage $(MAKE) --no-print-directory coverage; } & \
+	status=0; \
+	for target in $(CI_TARGETS); do \
+	  while [ ! -f $(CI_DIR)/$$target.status ]; do sleep 5; done; \
+	  cat $(CI_DIR)/$$target.log; \
+	  read code seconds <$(CI_DIR)/$$target.status; \
+	  if [ "$$code" = 0 ]; then verdict=passed; else verdict=FAILED; status=1; fi; \
+	  echo "ci: $$target $$verdict after $$seconds s"; \
 	done; \
+	wait; \
 	if [ $$status -ne 0 ]; then echo "ci: FAILED"; exit 1; fi; \
 	echo "ci: passed"
 
@@ -107,25 +131,15 @@ elab:
 	if [ $$status -ne 0 ]; then echo "elab: FAILED"; exit 1; fi; \
 	echo "elab: passed"
 
-# Both runners end with a line "N passed, N failed", and the last line adds
-# them up.
-TEST_RUNNERS := dv/run_tests.sh dv/lsu/run_tests.sh
+# One runner builds and runs every testbench, BUILD_JOBS compile jobs a
+# Verilator build, and ends with a line "N passed, N failed".
+BUILD_JOBS ?= 2
 
 test:
 	$(call need,$(TOOLS_TEST))
 	@mkdir -p $(BUILD)/test
-	@status=0; passed=0; failed=0; \
-	for runner in $(TEST_RUNNERS); do \
-	  summary=$(BUILD)/test/$$(basename $$(dirname $$runner))_summary.txt; \
-	  BUILD_DIR=$(BUILD)/test JOBS=$(NPROC) \
-	    VERILATOR_BUILD='$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(COVERAGE_FLAGS) -j $(NPROC)' \
-	    VERILATOR_RUN='$(call VERILATOR_RUN,{seed})' \
-	    SIM_TEST='$(call SIM_TEST,{files},{top},{seed})' \
-	    $$runner >$$summary 2>&1 || status=1; \
-	  cat $$summary; \
-	  counts=$$(sed -n 's/^\(.*: \)\{0,1\}\([0-9]*\) passed, \([0-9]*\) failed$$/\2 \3/p' $$summary | tail -n 1); \
-	  if [ -z "$$counts" ]; then echo "test: $$runner printed no count"; status=1; continue; fi; \
-	  set -- $$counts; passed=$$((passed + $$1)); failed=$$((failed + $$2)); \
-	done; \
-	echo "$$passed passed, $$failed failed"; \
-	exit $$status
+	@BUILD_DIR=$(BUILD)/test JOBS=$(NPROC) BUILD_JOBS=$(BUILD_JOBS) \
+	  VERILATOR_BUILD='$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(COVERAGE_FLAGS)' \
+	  VERILATOR_RUN='$(call VERILATOR_RUN,{seed})' \
+	  SIM_TEST='$(call SIM_TEST,{files},{top},{seed})' \
+	  dv/run_tests.sh

@@ -1,26 +1,56 @@
 #!/usr/bin/env bash
-# Builds and runs the unit and top-level tests of both builds, called by make test
+# Builds and runs every testbench of the issue stage and the load-store unit, called by make test
 set -u
 
 cd "$(dirname "$0")/.."
 out=${BUILD_DIR:-build/test}
 jobs=${JOBS:-$(nproc)}
+build_jobs=${BUILD_JOBS:-2}
 timeout_s=${TEST_TIMEOUT:-1200}
 : "${VERILATOR_BUILD:?set by make test}" "${VERILATOR_RUN:?set by make test}" "${SIM_TEST:?set by make test}"
 
 known_file=dv/tests/known_issues.txt
-tb_files=(formal/cws_sva.f dv/tb/files.f)
+lsu_list=rtl/cws_lsu.f
 
-# Builds: name, RTL file list, test list, defines
+# Builds: folder, simulator run (sim or -), top, file lists, test list,
+# defines and Verilator options. A list in brackets is read only when it exists, which lets the
+# unit's SVA binds join its testbench once they land. The list "lsu" is the
+# unit's list less the files that the issue stage's list already holds, so
+# no package is read twice. A known issue of an attached build is listed as
+# attached/NAME. The unit's cover points sit in generate loops, so its
+# builds keep every instance's counts apart. Options that start with -- go to
+# Verilator only.
+lsu_flags=--coverage-per-instance
+lsu_sva="[formal/cws_lsu_sva.f],[formal/cws_lsu_split_sva.f]"
 builds=(
-  "stack rtl/cws_stack.f dv/tests/tests.txt"
-  "barrier rtl/cws_barrier.f dv/tests/tests_barrier.txt +define+CWS_DIV_BARRIER"
+  "stack sim tb_top rtl/cws_stack.f,formal/cws_sva.f,dv/tb/files.f dv/tests/tests.txt"
+  "barrier sim tb_top rtl/cws_barrier.f,formal/cws_sva.f,dv/tb/files.f dv/tests/tests_barrier.txt +define+CWS_DIV_BARRIER"
+  "lsu/full sim tb_lsu $lsu_list,$lsu_sva,dv/lsu/files.f dv/lsu/tests.txt $lsu_flags"
+  "lsu/proof sim tb_lsu $lsu_list,$lsu_sva,dv/lsu/files.f dv/lsu/tests_proof.txt $lsu_flags +define+CWS_SIZE_PROOF"
+  "lsu/attached-stack - tb_top rtl/cws_stack.f,lsu,formal/cws_sva.f,dv/lsu/attach.f,dv/tb/files.f dv/lsu/tests_attached.txt +define+CWS_TB_LSU_ATTACHED"
+  "lsu/attached-barrier - tb_top rtl/cws_barrier.f,lsu,formal/cws_sva.f,dv/lsu/attach.f,dv/tb/files.f dv/lsu/tests_attached_barrier.txt +define+CWS_TB_LSU_ATTACHED +define+CWS_DIV_BARRIER"
 )
 
-# The binaries are built with coverage, so every run also leaves its
-# coverage data in the build's folder for make coverage.
-rm -rf "$out/results" "$out/logs" "$out/units" "$out/stack" "$out/barrier" "$out/jobs.txt"
-mkdir -p "$out/results" "$out/logs" "$out/units/logs" "$out/units/data"
+# Unit testbenches: a folder named div_<build> belongs to that build, one
+# named lsu_* to the load-store unit, and every other one to both issue
+# stage builds. The first runs again under the
+# simulator.
+unit_dirs=()
+for list in dv/unit/*/files.f; do
+  [[ -f $list ]] && unit_dirs+=("$(basename "$(dirname "$list")")")
+done
+
+unit_groups() {
+  case $1 in
+    div_*) echo "${1#div_}" ;;
+    lsu_*) echo lsu/units ;;
+    *) echo "stack barrier" ;;
+  esac
+}
+
+rm -rf "$out/results" "$out/logs" "$out/units" "$out/stack" "$out/barrier" "$out/lsu" "$out/jobs.txt"
+mkdir -p "$out/results" "$out/units/logs" "$out/units/data" "$out/lsu/units/logs" "$out/lsu/units/data"
+: >"$out/lsu/units/jobs.txt"
 
 errors=()
 error() {
@@ -37,14 +67,6 @@ if [[ -f $known_file ]]; then
   done <"$known_file"
 fi
 
-# Jobs as "name|label|log stem|command" lines, run in parallel below
-jobs_file=$out/jobs.txt
-: >"$jobs_file"
-
-add_job() {
-  echo "$1|$2|$3|$4" >>"$jobs_file"
-}
-
 fill() {
   local text=$1
   text=${text//\{files\}/$2}
@@ -52,96 +74,131 @@ fill() {
   echo "${text//\{seed\}/$4}"
 }
 
-coverage_file() {
-  echo "+verilator+coverage+file+$1.dat"
+# Work items. A build takes build_jobs slots and queues its runs when it
+# succeeds, a run takes one slot.
+b_label=() b_dir=() b_top=() b_command=() b_runs=() b_seconds=()
+r_name=() r_label=() r_stem=() r_command=() r_seconds=()
+
+add_run() {
+  r_name+=("$1")
+  r_label+=("$2")
+  r_stem+=("$3")
+  r_command+=("$4")
 }
 
-# Unit testbenches
-# A unit folder named div_<build> belongs to that build alone, every other
-# one counts for both.
-unit_dirs=()
-for list in dv/unit/*/files.f; do
-  [[ -f $list ]] && unit_dirs+=("$(basename "$(dirname "$list")")")
-done
+add_build() {
+  b_label+=("$1")
+  b_dir+=("$2")
+  b_top+=("$3")
+  b_command+=("$4")
+  b_runs+=("$5")
+}
 
-for dir in "${unit_dirs[@]}"; do
-  top=tb_$dir
-  echo "build $top"
-  if $VERILATOR_BUILD -f "dv/unit/$dir/files.f" --top-module "$top" \
-    --Mdir "$out/units/$top" -o "$top" >"$out/units/$top.build.log" 2>&1; then
-    stem=$out/units/data/$top
-    add_job "$top" "$top" "$out/units/logs/$top" \
-      "$out/units/$top/$top $(fill "$VERILATOR_RUN" "" "" 1) $(coverage_file "$stem") +seed=1"
-  else
-    error "$top does not build, see $out/units/$top.build.log"
+read_tests() {
+  local file=$1 name seed extra
+  tests=()
+  if [[ ! -f $file ]]; then
+    error "$file is missing"
+    return
   fi
-done
+  while read -r name seed extra; do
+    [[ -z ${name:-} || $name == \#* ]] && continue
+    if [[ ! $seed =~ ^[0-9]+$ || -n ${extra:-} ]]; then
+      error "$file: line '$name $seed $extra' is not 'NAME SEED'"
+      continue
+    fi
+    tests+=("$name $seed")
+  done <"$file"
+  ((${#tests[@]})) || error "$file lists no test"
+}
 
-# Top-level testbench, once a build
-first_top=
+sim_runs=()
+
 for build_line in "${builds[@]}"; do
-  read -r build rtl_list tests_file defines <<<"$build_line"
-  dir=$out/$build
+  read -r folder sim top lists tests_file defines <<<"$build_line"
+  defines=${defines:-}
+  dir=$out/$folder
   mkdir -p "$dir/logs" "$dir/data"
   : >"$dir/jobs.txt"
   top_list=$dir/top.f
-  top_ok=1
-  for list in "$rtl_list" "${tb_files[@]}" "$tests_file"; do
-    if [[ ! -f $list ]]; then
-      error "$build build: $list is missing"
-      top_ok=0
+  : >"$top_list"
+  ok=1
+  IFS=, read -ra parts <<<"$lists"
+  for list in "${parts[@]}"; do
+    if [[ $list == lsu ]]; then
+      if [[ -f ${parts[0]} && -f $lsu_list ]]; then
+        grep -vxF -f "${parts[0]}" "$lsu_list" >"$dir/lsu.f"
+        list=$dir/lsu.f
+      else
+        list=$lsu_list
+      fi
+    elif [[ $list == \[*\] ]]; then
+      list=${list:1:-1}
+      [[ -f $list ]] || continue
+    fi
+    if [[ -f $list ]]; then
+      echo "-f $list" >>"$top_list"
+    else
+      error "$folder build: $list is missing"
+      ok=0
     fi
   done
-  printf -- '-f %s\n' "$rtl_list" "${tb_files[@]}" >"$top_list"
+  read_tests "$tests_file"
+  ((ok && ${#tests[@]})) || continue
 
-  top_tests=()
-  if [[ -f $tests_file ]]; then
-    while read -r name seed extra; do
-      [[ -z ${name:-} || $name == \#* ]] && continue
-      if [[ ! $seed =~ ^[0-9]+$ || -n ${extra:-} ]]; then
-        error "$tests_file: line '$name $seed $extra' is not 'NAME SEED'"
-        continue
-      fi
-      top_tests+=("$name $seed")
-    done <"$tests_file"
-  fi
-  if ((top_ok && ${#top_tests[@]} == 0)); then
-    error "$tests_file lists no test"
-    top_ok=0
-  fi
-  ((top_ok)) || continue
+  key_prefix=
+  [[ $folder == */attached-* ]] && key_prefix=attached/
+  first_run=${#r_name[@]}
+  for test in "${tests[@]}"; do
+    read -r name seed <<<"$test"
+    label=$name-$seed
+    add_run "$key_prefix$name" "$name seed $seed, $folder" "$dir/logs/$label" \
+      "$dir/$top/$top $(fill "$VERILATOR_RUN" "" "" "$seed") +verilator+coverage+file+$dir/data/$label.dat +test=$name +seed=$seed"
+    echo "$label $seed $dir/$top/$top +test=$name +seed=$seed" >>"$dir/jobs.txt"
+  done
+  add_build "$top, $folder" "$dir" "$top" \
+    "$VERILATOR_BUILD -j $build_jobs -f $top_list $defines --top-module $top --Mdir $dir/$top -o $top" \
+    "$(seq -s ' ' "$first_run" $((${#r_name[@]} - 1)))"
 
-  echo "build tb_top, $build build"
-  if $VERILATOR_BUILD -f "$top_list" ${defines:-} --top-module tb_top \
-    --Mdir "$dir/tb_top" -o tb_top >"$dir/tb_top.build.log" 2>&1; then
-    for test in "${top_tests[@]}"; do
-      read -r name seed <<<"$test"
-      label=$name-$seed
-      add_job "$name" "$name seed $seed, $build build" "$dir/logs/$label" \
-        "$dir/tb_top/tb_top $(fill "$VERILATOR_RUN" "" "" "$seed") $(coverage_file "$dir/data/$label") +test=$name +seed=$seed"
-      echo "$label $seed $dir/tb_top/tb_top +test=$name +seed=$seed" >>"$dir/jobs.txt"
-    done
-  else
-    error "tb_top of the $build build does not build, so ${#top_tests[@]} tests did not run, see $dir/tb_top.build.log"
+  if [[ $sim == sim ]]; then
+    read -r name seed <<<"${tests[0]}"
+    sim_runs+=(${#r_name[@]})
+    sim_defines=$(tr ' ' '\n' <<<"$defines" | grep -v '^--' | tr '\n' ' ')
+    add_run "$key_prefix$name" "$name seed $seed, $folder (simulator)" "$dir/logs/$name-simulator" \
+      "$(fill "$SIM_TEST" "$top_list" "$top" "$seed") $sim_defines+test=$name +seed=$seed"
   fi
-
-  # The first test again under the simulator
-  read -r name seed <<<"${top_tests[0]}"
-  add_job "$name" "$name seed $seed, $build build (simulator)" "$dir/logs/$name-simulator" \
-    "$(fill "$SIM_TEST" "$top_list" tb_top "$seed") ${defines:-} +test=$name +seed=$seed"
-  [[ -z $first_top ]] && first_top=$build
 done
 
-# A short unit run under the simulator
+for unit in "${unit_dirs[@]}"; do
+  top=tb_$unit
+  flags=
+  [[ $unit == lsu_* ]] && flags=$lsu_flags
+  stem=$out/units/logs/$top
+  add_run "$top" "$top" "$stem" \
+    "$out/units/$top/$top $(fill "$VERILATOR_RUN" "" "" 1) +verilator+coverage+file+$out/units/data/$top.dat +seed=1"
+  add_build "$top" "$out/units" "$top" \
+    "$VERILATOR_BUILD -j $build_jobs $flags -f dv/unit/$unit/files.f --top-module $top --Mdir $out/units/$top -o $top" \
+    $((${#r_name[@]} - 1))
+done
 if ((${#unit_dirs[@]})); then
-  dir=${unit_dirs[0]}
-  add_job "tb_$dir" "tb_$dir (simulator)" "$out/units/logs/tb_$dir-simulator" \
-    "$(fill "$SIM_TEST" "dv/unit/$dir/files.f" "tb_$dir" 1) +seed=1"
+  top=tb_${unit_dirs[0]}
+  sim_runs+=(${#r_name[@]})
+  add_run "$top" "$top (simulator)" "$out/units/logs/$top-simulator" \
+    "$(fill "$SIM_TEST" "dv/unit/${unit_dirs[0]}/files.f" "$top" 1) +seed=1"
 fi
 
-# Run
-run_one() {
-  local index=$1 name=$2 label=$3 stem=$4 command=$5
+# One build or run, in the background
+do_build() {
+  local index=$1 start=$SECONDS
+  ${b_command[$index]} >"${b_dir[$index]}/${b_top[$index]}.build.log" 2>&1
+  local status=$?
+  echo "$((SECONDS - start))" >"${b_dir[$index]}/${b_top[$index]}.seconds"
+  return $status
+}
+
+do_run() {
+  local index=$1 start=$SECONDS
+  local name=${r_name[$index]} stem=${r_stem[$index]} command=${r_command[$index]}
   local log=$stem.log verdict status
   echo "$command" >"$log"
   timeout "$timeout_s" $command >>"$log" 2>&1
@@ -152,32 +209,73 @@ run_one() {
     124) verdict="timeout after ${timeout_s}s" ;;
     *) verdict="exit $status" ;;
   esac
+  if [[ $verdict == PASS ]] && ! grep -q "^PASS: ${name#attached/}\$" "$log"; then
+    verdict="no PASS line in the log"
+  fi
   if [[ $verdict == PASS ]] && grep -qE '(^|] )%(Error|Fatal)' "$log"; then
     verdict="error message in the log"
   fi
-  echo "$name|$label|$verdict|$log" >"$out/results/$index"
+  echo "$name|${r_label[$index]}|$verdict|$log|$((SECONDS - start))" >"$out/results/$(printf %04d "$index")"
 }
 
-count=$(wc -l <"$jobs_file")
-echo "run $count tests, $jobs at a time"
-index=0
-while IFS='|' read -r name label stem command; do
-  while (($(jobs -rp | wc -l) >= jobs)); do
-    wait -n
+# Builds go first, largest first as listed, with the simulator runs behind
+# them. A finished build puts its runs at the end of the queue.
+queue=()
+for index in "${!b_label[@]}"; do
+  queue+=("b $index")
+done
+declare -A queued=()
+for index in "${sim_runs[@]}"; do
+  queue+=("r $index")
+  queued[$index]=1
+done
+
+declare -A running=()
+free=$jobs
+start=$SECONDS
+echo "${#b_label[@]} builds, ${#r_name[@]} runs, $jobs slots, $build_jobs a build"
+while ((${#queue[@]} || ${#running[@]})); do
+  while ((${#queue[@]})); do
+    read -r kind index <<<"${queue[0]}"
+    cost=1
+    [[ $kind == b ]] && cost=$build_jobs
+    ((cost <= free || ${#running[@]} == 0)) || break
+    queue=("${queue[@]:1}")
+    if [[ $kind == b ]]; then
+      do_build "$index" &
+    else
+      do_run "$index" &
+    fi
+    running[$!]="$kind $index $cost"
+    free=$((free - cost))
   done
-  index=$((index + 1))
-  run_one "$(printf %04d $index)" "$name" "$label" "$stem" "$command" &
-done <"$jobs_file"
-wait
+  wait -n -p finished
+  status=$?
+  [[ -n ${running[$finished]:-} ]] || continue
+  read -r kind index cost <<<"${running[$finished]}"
+  unset "running[$finished]"
+  free=$((free + cost))
+  [[ $kind == b ]] || continue
+  log=${b_dir[$index]}/${b_top[$index]}.build.log
+  if ((status == 0)); then
+    echo "built ${b_label[$index]} in $(cat "${b_dir[$index]}/${b_top[$index]}.seconds") s"
+    for run in ${b_runs[$index]}; do
+      queue+=("r $run")
+      queued[$run]=1
+    done
+  else
+    count=$(wc -w <<<"${b_runs[$index]}")
+    error "${b_label[$index]} does not build, so $count runs did not run, see $log"
+  fi
+done
+echo "all builds and runs took $((SECONDS - start)) s"
 
 # Unit runs count for the builds they belong to
-for build_line in "${builds[@]}"; do
-  read -r build _ <<<"$build_line"
-  dir=$out/$build
-  [[ -f $dir/jobs.txt ]] || continue
-  for unit in "${unit_dirs[@]}"; do
-    [[ $unit == div_* && $unit != "div_$build" ]] && continue
-    top=tb_$unit
+for unit in "${unit_dirs[@]}"; do
+  top=tb_$unit
+  for group in $(unit_groups "$unit"); do
+    dir=$out/$group
+    [[ -f $dir/jobs.txt ]] || continue
     for kind in log status; do
       [[ -f $out/units/logs/$top.$kind ]] && cp "$out/units/logs/$top.$kind" "$dir/logs/"
     done
@@ -186,16 +284,24 @@ for build_line in "${builds[@]}"; do
   done
 done
 
-# Report
+# Report, in the order of the runs
 passed=0
 failed=0
 known_failed=0
-for result in "$out"/results/*; do
-  [[ -f $result ]] || continue
-  IFS='|' read -r name label verdict log <"$result"
+for index in "${!r_name[@]}"; do
+  result=$out/results/$(printf %04d "$index")
+  if [[ ! -f $result ]]; then
+    if [[ -n ${queued[$index]:-} ]]; then
+      failed=$((failed + 1))
+      echo "FAIL  ${r_label[$index]}: no result, see ${r_stem[$index]}.log"
+    fi
+    continue
+  fi
+  IFS='|' read -r name label verdict log seconds <"$result"
+  grep -h '^PERF ' "$log" | sed 's/^/      /'
   if [[ $verdict == PASS ]]; then
     passed=$((passed + 1))
-    echo "PASS  $label"
+    echo "PASS  $label ($seconds s)"
     [[ -n ${known[$name]:-} ]] && echo "      $name passes and can leave $known_file"
   elif [[ -n ${known[$name]:-} ]]; then
     known_failed=$((known_failed + 1))
@@ -206,10 +312,7 @@ for result in "$out"/results/*; do
   fi
 done
 
-total=$((passed + failed + known_failed))
-if ((total == 0)); then
-  error "no test was found"
-fi
+((passed + failed + known_failed)) || error "no test ran"
 for message in "${errors[@]}"; do
   echo "ERROR: $message"
 done
