@@ -17,10 +17,13 @@ def read_text(path):
         return handle.read().splitlines()
 
 
-# Runs
-def check_runs(jobs_path, run_dir, known):
+# Runs. A known issue of an attached build is listed as attached/NAME, as
+# the test runner does.
+def check_runs(run_dir, known):
     failures = []
     data_files = []
+    jobs_path = os.path.join(run_dir, "jobs.txt")
+    prefix = "attached/" if os.path.basename(os.path.normpath(run_dir)).startswith("attached-") else ""
     for number, line in enumerate(read_text(jobs_path), 1):
         fields = line.split()
         if len(fields) < 3:
@@ -30,7 +33,7 @@ def check_runs(jobs_path, run_dir, known):
         status_file = os.path.join(run_dir, "logs", label + ".status")
         data = os.path.join(run_dir, "data", label + ".dat")
         status = read_text(status_file)[0].strip() if os.path.isfile(status_file) else "no status"
-        if status != "0" and label.rsplit("-", 1)[0] in known:
+        if status != "0" and prefix + label.rsplit("-", 1)[0] in known:
             print(f"coverage: {label} failed as a listed known issue, its data still counts")
         elif status != "0":
             verdict = f"exit {status}" if status.isdigit() else status
@@ -41,6 +44,8 @@ def check_runs(jobs_path, run_dir, known):
             data_files.append(data)
         else:
             failures.append(f"{label}: data file {data} is missing")
+    if not data_files and not failures:
+        failures.append(f"{jobs_path} lists no run")
     return failures, data_files
 
 
@@ -191,12 +196,31 @@ def plan_cover_points(path):
     return points
 
 
+# A cover point is its statement and generate scope, summed over the
+# instances and testbenches that count it. Per-instance data spells a scope
+# as g_name__BRA__k__KET__.
+def cover_label(fields):
+    hier = fields.get("h", "")
+    for old, new in (("__BRA__", "["), ("__KET__", "]"), ("__DOT__", ".")):
+        hier = hier.replace(old, new)
+    parts = hier.split(".")
+    label = [parts[-1]] if parts[-1] else []
+    for part in reversed(parts[:-1]):
+        if not part.startswith("g_"):
+            break
+        label.insert(0, part)
+    return ".".join(label) or fields.get("o", "cover")
+
+
+def natural(text):
+    return [int(part) if part.isdigit() else part for part in re.split(r"(\d+)", text)]
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--info", required=True)
     parser.add_argument("--data", required=True)
-    parser.add_argument("--jobs", required=True)
-    parser.add_argument("--runs", required=True)
+    parser.add_argument("--runs", required=True, action="append", help="folder of runs with its jobs.txt, logs and data")
     parser.add_argument("--exclusions", required=True, action="append")
     parser.add_argument("--plan", required=True)
     parser.add_argument("--sources", required=True, help="file list of the build's RTL")
@@ -212,8 +236,9 @@ def main():
         known = set()
         if args.known and os.path.isfile(args.known):
             known = {line.split()[0] for line in read_text(args.known) if line.strip() and not line.startswith("#")}
-        failures, _ = check_runs(args.jobs, args.runs, known)
-        problems += failures
+        for run_dir in args.runs:
+            failures, _ = check_runs(run_dir, known)
+            problems += failures
         info = read_info(args.info, root)
         points = read_points(args.data)
         arms = read_branches(points, root)
@@ -309,16 +334,19 @@ def main():
 
     # Cover points of the test plan
     plan = plan_cover_points(args.plan)
-    user = [(fields, count) for fields, count in points if fields.get("t") == "user"]
+    user = {}
+    for fields, count in points:
+        if fields.get("t") == "user":
+            key = (fields.get("f", ""), int(fields.get("l", 0)), cover_label(fields))
+            user[key] = user.get(key, 0) + count
     print("\nCover points")
     if not plan:
         problems.append(f"{args.plan}: no cover points found in its 'Cover points' section")
     if user:
-        for fields, count in sorted(user, key=lambda item: (item[0].get("f", ""), int(item[0].get("l", 0)))):
-            label = fields.get("h", "").split(".")[-1] or fields.get("o", "cover")
-            print(f"  {count:8}  {fields.get('f')}:{fields.get('l')} {label}")
+        for (name, row, label), count in sorted(user.items(), key=lambda item: (item[0][0], item[0][1], natural(item[0][2]))):
+            print(f"  {count:8}  {name}:{row} {label}")
             if not count:
-                problems.append(f"cover point {fields.get('f')}:{fields.get('l')} {label} never hit")
+                problems.append(f"cover point {name}:{row} {label} never hit")
     else:
         print(f"  The testbench counts none of the {len(plan)} cover points of the test plan:")
         for text in plan:
