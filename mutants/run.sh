@@ -110,16 +110,29 @@ run_one() {
   fi
 }
 
+# Mutants run MUTANT_JOBS at a time, and their rows print in table order
 mkdir -p "$out"
-killed=0
-survived=0
-not_run=0
+parallel=${MUTANT_JOBS:-1}
+rows=()
 while IFS=$'\t' read -r id file line old new class test; do
   [[ -z $id || $id == \#* ]] && continue
   if (($# > 0)) && [[ " $* " != *" $id "* ]]; then
     continue
   fi
-  verdict=$(run_one "$id" "$file" "$line" "$old" "$new" "$test")
+  while (($(jobs -rp | wc -l) >= parallel)); do
+    wait -n
+  done
+  run_one "$id" "$file" "$line" "$old" "$new" "$test" >"$out/$id.verdict" </dev/null &
+  rows+=("$id"$'\t'"$file"$'\t'"$line"$'\t'"$class"$'\t'"$test")
+done <"$table"
+wait
+
+killed=0
+survived=0
+not_run=0
+for row in "${rows[@]}"; do
+  IFS=$'\t' read -r id file line class test <<<"$row"
+  verdict=$(cat "$out/$id.verdict" 2>/dev/null)
   case $verdict in
     killed) killed=$((killed + 1)) ;;
     survived)
@@ -133,10 +146,11 @@ while IFS=$'\t' read -r id file line old new class test; do
     *)
       not_run=$((not_run + 1))
       status=1
+      [[ -n $verdict ]] || verdict="not run: no verdict"
       ;;
   esac
   printf '%-4s %-9s %-22s %-32s %s\n' "$id" "$class" "${file#rtl/}:$line" "$test" "$verdict"
-done <"$table"
+done
 
 echo "$killed killed, $survived survived, $not_run not run"
 exit $status
