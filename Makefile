@@ -73,13 +73,15 @@ include model/model.mk
 
 .PHONY: ci lint elab test check-tools
 
-# Every target runs, so one CI run reports every failure. Formal proofs and
-# mutants run beside the tests, each on CI_SIDE_JOBS cores, and coverage
-# follows the tests. Each target's output is printed whole and in this
-# order as soon as it and the ones before it are done.
+# Every target runs, so one CI run reports every failure. Lint, elab,
+# formal proofs and mutants run beside the tests, and coverage follows the
+# tests. Each target's output is printed whole and in this order as soon as
+# it and the ones before it are done. Mutants keep to two at a time because
+# a long test under the simulator can take 12 GB.
 CI_TARGETS := lint elab test formal mutants coverage
 CI_DIR := $(BUILD)/ci
-CI_SIDE_JOBS ?= $(shell echo $$(( ($(NPROC) + 1) / 2 )))
+CI_FORMAL_JOBS ?= $(shell echo $$(( ($(NPROC) + 1) / 2 )))
+CI_MUTANT_JOBS ?= 2
 
 ci:
 	@rm -rf $(CI_DIR) && mkdir -p $(CI_DIR); \
@@ -90,8 +92,8 @@ ci:
 	}; \
 	step lint $(MAKE) --no-print-directory lint & \
 	step elab $(MAKE) --no-print-directory elab & \
-	step formal $(MAKE) --no-print-directory formal FORMAL_JOBS=$(CI_SIDE_JOBS) & \
-	step mutants env MUTANT_JOBS=$(CI_SIDE_JOBS) $(MAKE) --no-print-directory mutants & \
+	step formal $(MAKE) --no-print-directory formal FORMAL_JOBS=$(CI_FORMAL_JOBS) & \
+	step mutants env MUTANT_JOBS=$(CI_MUTANT_JOBS) $(MAKE) --no-print-directory mutants & \
 	{ step test $(MAKE) --no-print-directory test; \
 	  step coverage $(MAKE) --no-print-directory coverage; } & \
 	status=0; \
