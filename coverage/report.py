@@ -141,7 +141,7 @@ def read_exclusions(path):
             kind = ("pattern", re.compile(match.group(1)))
         else:
             raise ParseError(f"{where}: cannot parse the lines '{spec}'")
-        rules.append({"where": where, "glob": fields[0], "kind": kind, "spec": spec, "reason": fields[2].strip(), "used": 0})
+        rules.append({"where": where, "glob": fields[0], "kind": kind, "spec": spec, "reason": fields[2].strip(), "used": 0, "rows": 0})
     return rules
 
 
@@ -269,11 +269,14 @@ def main():
                     continue
                 rule["used"] += sum(1 for row in found if row in record)
                 rule["used"] += sum(1 for arm in record_arms.values() if arm["span"] & found)
+                if not record and not record_arms:
+                    rule["rows"] += len(found)
                 skip.update(found)
         lines = {row: count for row, count in record.items() if row not in skip}
         branches = {key: arm["count"] for key, arm in record_arms.items() if not arm["span"] & skip}
         if not lines and not branches:
-            if any(re.match(r"\s*(always\w*|initial|final|function|task)\b", text) for text in source):
+            kept = [text for row, text in enumerate(source, 1) if row not in skip]
+            if any(re.match(r"\s*(always\w*|initial|final|function|task)\b", text) for text in kept):
                 problems.append(f"{name}: procedural code but no coverage points outside the exclusions")
             else:
                 notes.append(f"{name}: no procedural code, so no lines or branches to measure")
@@ -288,8 +291,9 @@ def main():
         if missed_lines or missed_branches:
             missed.append((name, source, missed_lines, missed_branches, record_arms))
 
+    # A rule on a file without coverage points counts the source lines it takes
     for rule in rules:
-        if not rule["used"]:
+        if not rule["used"] and not rule["rows"]:
             problems.append(f"{rule['where']}: exclusion matches no line or branch")
 
     print(f"{'RTL file':26} {'lines':>18} {'branches':>18}   excluded")
@@ -317,7 +321,8 @@ def main():
 
     print("\nExclusions")
     for rule in rules:
-        print(f"  {rule['glob']} {rule['spec']} ({rule['used']} lines and branches): {rule['reason']}")
+        used = f"{rule['used']} lines and branches" if rule["used"] else f"{rule['rows']} source lines without points"
+        print(f"  {rule['glob']} {rule['spec']} ({used}): {rule['reason']}")
 
     # Missed lines and branches, grouped
     if missed:
