@@ -73,38 +73,19 @@ include model/model.mk
 
 .PHONY: ci lint elab test check-tools
 
-# Every target runs, so one CI run reports every failure. Lint, elab,
-# formal proofs and mutants run beside the tests, and coverage follows the
-# tests. Each target's output is printed whole and in this order as soon as
-# it and the ones before it are done. Mutants keep to two at a time because
-# a long test under the simulator can take 12 GB.
+# Every target runs, so one CI run reports every failure. The targets run
+# one after another: the proofs have time limits and the long simulator
+# runs of the mutants take up to 12 GB, so neither shares the machine with
+# the test builds.
 CI_TARGETS := lint elab test formal mutants coverage
-CI_DIR := $(BUILD)/ci
-CI_FORMAL_JOBS ?= $(shell echo $$(( ($(NPROC) + 1) / 2 )))
-CI_MUTANT_JOBS ?= 2
 
 ci:
-	@rm -rf $(CI_DIR) && mkdir -p $(CI_DIR); \
-	step() { \
-	  name=$$1; shift; start=$$(date +%s); \
-	  "$$@" >$(CI_DIR)/$$name.log 2>&1; \
-	  echo "$$? $$(( $$(date +%s) - start ))" >$(CI_DIR)/$$name.tmp && mv $(CI_DIR)/$$name.tmp $(CI_DIR)/$$name.status; \
-	}; \
-	step lint $(MAKE) --no-print-directory lint & \
-	step elab $(MAKE) --no-print-directory elab & \
-	step formal $(MAKE) --no-print-directory formal FORMAL_JOBS=$(CI_FORMAL_JOBS) & \
-	step mutants env MUTANT_JOBS=$(CI_MUTANT_JOBS) $(MAKE) --no-print-directory mutants & \
-	{ step test $(MAKE) --no-print-directory test; \
-	  step coverage $(MAKE) --no-print-directory coverage; } & \
-	status=0; \
+	@status=0; \
 	for target in $(CI_TARGETS); do \
-	  while [ ! -f $(CI_DIR)/$$target.status ]; do sleep 5; done; \
-	  cat $(CI_DIR)/$$target.log; \
-	  read code seconds <$(CI_DIR)/$$target.status; \
-	  if [ "$$code" = 0 ]; then verdict=passed; else verdict=FAILED; status=1; fi; \
-	  echo "ci: $$target $$verdict after $$seconds s"; \
+	  start=$$(date +%s); \
+	  if $(MAKE) --no-print-directory $$target; then verdict=passed; else verdict=FAILED; status=1; fi; \
+	  echo "ci: $$target $$verdict after $$(( $$(date +%s) - start )) s"; \
 	done; \
-	wait; \
 	if [ $$status -ne 0 ]; then echo "ci: FAILED"; exit 1; fi; \
 	echo "ci: passed"
 
@@ -134,8 +115,10 @@ elab:
 	echo "elab: passed"
 
 # One runner builds and runs every testbench, BUILD_JOBS compile jobs a
-# Verilator build, and ends with a line "N passed, N failed".
-BUILD_JOBS ?= 2
+# Verilator build, and ends with a line "N passed, N failed". Four jobs a
+# build keep two builds at once on eight cores, since a top-level model's
+# compile takes several GB.
+BUILD_JOBS ?= 4
 
 test:
 	$(call need,$(TOOLS_TEST))

@@ -460,13 +460,13 @@ either.
 Running
 -------
 
-``dv/lsu/run_tests.sh`` builds ``tb_lsu`` at both sizes against
-``rtl/cws_lsu.f`` and runs both lists, with the same environment as
-``dv/run_tests.sh`` (``VERILATOR_BUILD``, ``VERILATOR_RUN``, ``SIM_TEST``,
-``BUILD_DIR``, ``JOBS``), and builds and runs the attached build in both
-divergence builds. The first test of each standalone list runs again under
-the simulator. A failing test listed in ``dv/tests/known_issues.txt`` does
-not fail the run.
+``make test`` runs ``dv/run_tests.sh``, whose build table holds the
+issue stage's builds, ``tb_lsu`` at both sizes against ``rtl/cws_lsu.f``
+and the attached build in both divergence builds. The proofs' checkers
+(``formal/cws_lsu_sva.f`` and ``formal/cws_lsu_split_sva.f``) are bound
+into both ``tb_lsu`` builds. The first test of each standalone list runs
+again under the simulator. A failing test listed in
+``dv/tests/known_issues.txt`` does not fail the run.
 
 Planted bugs
 ------------
