@@ -1,0 +1,1 @@
+formal/cws_lsu_split_sva_bind.sv
