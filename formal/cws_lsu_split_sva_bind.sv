@@ -200,6 +200,104 @@ module cws_lsu_split_sva
 
 endmodule
 
+// A3 stall bound, with the memory side's delays measured
+//
+// An access waiting at A3 passes within QUEUE_ENTRIES * M + N +
+// FILL_ENTRIES * MSHR_TARGETS + 2 cycles, where M is one more than the
+// longest run of cycles in which a request was refused so far and N the
+// longest time from taking a read to taking its answer, a read still
+// waiting counting with its age plus one. No access passes A3 while it
+// waits, so no read is added. Every queued request is taken by cycle
+// QUEUE_ENTRIES * M - 1 of the wait and answered N cycles later, the fill
+// buffer then holds at most FILL_ENTRIES fills of up to MSHR_TARGETS cycles
+// each, and an MSHR is free three cycles after its last target passes.
+module cws_lsu_stall_sva
+  import cws_pkg::*;
+  import cws_lsu_pkg::*;
+(
+    input logic      i_clk,
+    input logic      i_rst_n,
+    input logic      access_valid,
+    input logic      access_ready,
+    input logic      o_mem_req_valid,
+    input logic      i_mem_req_ready,
+    input mem_req_t  o_mem_req,
+    input logic      i_mem_resp_valid,
+    input logic      o_mem_resp_ready,
+    input mem_resp_t i_mem_resp
+);
+
+  localparam int COUNT_W = 16;
+  localparam logic [COUNT_W-1:0] COUNT_MAX = '1;
+
+  logic [  COUNT_W-1:0]              wait_r;
+  logic [  COUNT_W-1:0]              refused_r;
+  logic [  COUNT_W-1:0]              refused_max_r;
+  logic [NUM_MSHRS-1:0]              pending_r;
+  logic [NUM_MSHRS-1:0][COUNT_W-1:0] age_r;
+  logic [  COUNT_W-1:0]              latency_max_r;
+  logic [  COUNT_W-1:0]              latency;
+  logic [  COUNT_W-1:0]              refusals;
+  logic [  COUNT_W+7:0]              bound;
+  logic                              req_take;
+  logic                              resp_take;
+
+  assign req_take  = o_mem_req_valid && i_mem_req_ready;
+  assign resp_take = i_mem_resp_valid && o_mem_resp_ready && !i_mem_resp.write;
+
+  // Delays so far, the current refusal run and waiting reads included
+  always_comb begin
+    latency = latency_max_r;
+    for (int m = 0; m < NUM_MSHRS; m++) begin
+      if (pending_r[m] && (age_r[m] + COUNT_W'(1) > latency)) begin
+        latency = age_r[m] + COUNT_W'(1);
+      end
+    end
+    refusals = (refused_r > refused_max_r) ? refused_r : refused_max_r;
+    bound = (COUNT_W + 8)'(MEMQ_ENTRIES) * ((COUNT_W + 8)'(refusals) + 1) + (COUNT_W + 8)'(latency)
+        + (COUNT_W + 8)'(FILL_ENTRIES * MSHR_TARGETS + 2);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wait_r        <= '0;
+      refused_r     <= '0;
+      refused_max_r <= '0;
+      pending_r     <= '0;
+      age_r         <= '0;
+      latency_max_r <= '0;
+    end else begin
+      wait_r <= (access_valid && !access_ready && (wait_r != COUNT_MAX)) ? wait_r + COUNT_W'(1)
+          : (access_valid && !access_ready) ? wait_r : '0;
+      refused_r <= (o_mem_req_valid && !i_mem_req_ready && (refused_r != COUNT_MAX))
+          ? refused_r + COUNT_W'(1) : (o_mem_req_valid && !i_mem_req_ready) ? refused_r : '0;
+      refused_max_r <= refusals;
+      for (int m = 0; m < NUM_MSHRS; m++) begin
+        if (pending_r[m] && (age_r[m] != COUNT_MAX)) begin
+          age_r[m] <= age_r[m] + COUNT_W'(1);
+        end
+        if (resp_take && (int'(i_mem_resp.id) == m)) begin
+          pending_r[m] <= 1'b0;
+          if (age_r[m] > latency_max_r) begin
+            latency_max_r <= age_r[m];
+          end
+        end
+        if (req_take && !o_mem_req.write && (int'(o_mem_req.id) == m)) begin
+          pending_r[m] <= 1'b1;
+          age_r[m]     <= COUNT_W'(1);
+        end
+      end
+    end
+  end
+
+  a_stall_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (COUNT_W + 8)'(wait_r) <= bound)
+  else $error("cws_lsu_stall_sva: access waited %0d cycles at A3, bound %0d", wait_r, bound);
+
+endmodule
+
 bind cws_lsu_shared cws_lsu_split_sva u_split_sva (.*);
+
+bind cws_lsu cws_lsu_stall_sva u_stall_sva (.*);
 
 /* verilator lint_on DECLFILENAME */

@@ -1,0 +1,19 @@
+# A3 stall bound of the L1 with a memory side that answers in bounded time
+[options]
+mode prove
+timeout 480
+
+[engines]
+abc pdr
+
+[script]
+read_slang -D CWS_SIZE_PROOF cws_pkg.sv cws_lsu_pkg.sv cws_sram_1rw.sv cws_lsu_l1.sv cws_lsu_memq.sv cws_lsu_stall_props.sv --top cws_lsu_stall_props
+prep -top cws_lsu_stall_props
+
+[files]
+rtl/cws_pkg.sv
+rtl/lsu/cws_lsu_pkg.sv
+rtl/cws_sram_1rw.sv
+rtl/lsu/cws_lsu_l1.sv
+rtl/lsu/cws_lsu_memq.sv
+formal/cws_lsu_stall_props.sv
