@@ -62,4 +62,27 @@ module cws_lsu_split_props
     end
   end
 
+`ifdef CWS_PROOF_COVER
+  // Reachability: a 4-way conflict, and a replay held by a sub-word merge
+  logic [2:0] accesses_r;
+  logic       replay_held_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n || uop_ready) begin
+      accesses_r    <= '0;
+      replay_held_r <= 1'b0;
+    end else begin
+      accesses_r    <= accesses_r + 3'(u_shared.emit);
+      replay_held_r <= replay_held_r || (u_shared.started_r && u_shared.hold);
+    end
+  end
+
+  c_four_way :
+  cover property (@(posedge i_clk) disable iff (!rst_n)
+      uop_ready && u_shared.emit && (accesses_r == 3'd3));
+
+  c_replay_held :
+  cover property (@(posedge i_clk) disable iff (!rst_n) uop_ready && replay_held_r);
+`endif
+
 endmodule

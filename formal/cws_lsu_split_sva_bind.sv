@@ -298,6 +298,9 @@ endmodule
 
 bind cws_lsu_shared cws_lsu_split_sva u_split_sva (.*);
 
+// The split proof elaborates cws_lsu_shared without the top
+`ifndef CWS_LSU_SPLIT_PROOF
 bind cws_lsu cws_lsu_stall_sva u_stall_sva (.*);
+`endif
 
 /* verilator lint_on DECLFILENAME */

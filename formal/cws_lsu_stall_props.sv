@@ -24,31 +24,31 @@ module cws_lsu_stall_props
   localparam int AGE_W = $clog2(RESP_LATENCY + 1);
   localparam int WAIT_W = $clog2(STALL_BOUND + 2);
 
-  logic                         rst_n;
-  logic                         access_ready;
-  logic                         memq_capture;
-  logic                         memq_push;
-  mem_req_t                     memq_req;
-  logic                         memq_room;
-  logic                         fill_valid;
-  logic         [   MSHR_W-1:0] fill_mshr;
-  logic                         fill_error;
-  logic         [LINE_BITS-1:0] fill_data;
-  logic                         fill_room;
-  logic                         pass_valid;
-  lsu_pass_t                    pass;
-  logic                         line_next_valid;
-  logic         [    PMT_W-1:0] line_next_entry;
-  logic                         line_valid;
-  lsu_line_result_t             line;
-  logic         [LINE_BITS-1:0] line_data;
-  logic         [          5:0] events;
-  logic                         mem_req_valid;
-  mem_req_t                     mem_req;
-  logic                         mem_resp_ready;
-  logic                         ack_valid;
-  logic         [    PMT_W-1:0] ack_entry;
-  logic                         ack_error;
+  logic                             rst_n;
+  logic                             access_ready;
+  logic                             memq_capture;
+  logic                             memq_push;
+  mem_req_t                         memq_req;
+  logic                             memq_room;
+  logic                             fill_valid;
+  logic             [   MSHR_W-1:0] fill_mshr;
+  logic                             fill_error;
+  logic             [LINE_BITS-1:0] fill_data;
+  logic                             fill_room;
+  logic                             pass_valid;
+  lsu_pass_t                        pass;
+  logic                             line_next_valid;
+  logic             [    PMT_W-1:0] line_next_entry;
+  logic                             line_valid;
+  lsu_line_result_t                 line;
+  logic             [LINE_BITS-1:0] line_data;
+  logic             [          5:0] events;
+  logic                             mem_req_valid;
+  mem_req_t                         mem_req;
+  logic                             mem_resp_ready;
+  logic                             ack_valid;
+  logic             [    PMT_W-1:0] ack_entry;
+  logic                             ack_error;
 
   cws_lsu_l1 u_l1 (
       .i_clk              (i_clk),
@@ -140,14 +140,14 @@ module cws_lsu_stall_props
   // and overdue once RESP_LATENCY cycles old. An answer offered and not
   // taken is held. Outside a held answer, an overdue read is answered
   // first. Write acknowledges are free, so they stand for any mix of writes.
-  logic [           1:0]            refused_r;
-  logic [ NUM_MSHRS-1:0]            pending_r;
-  logic [ NUM_MSHRS-1:0][AGE_W-1:0] age_r;
-  logic [ NUM_MSHRS-1:0]            overdue;
-  logic                             resp_held_r;
-  mem_resp_t                        resp_r;
-  logic                             req_take;
-  logic                             resp_take;
+  logic      [          1:0]            refused_r;
+  logic      [NUM_MSHRS-1:0]            pending_r;
+  logic      [NUM_MSHRS-1:0][AGE_W-1:0] age_r;
+  logic      [NUM_MSHRS-1:0]            overdue;
+  logic                                 resp_held_r;
+  mem_resp_t                            resp_r;
+  logic                                 req_take;
+  logic                                 resp_take;
 
   assign req_take  = mem_req_valid && i_mem_req_ready;
   assign resp_take = i_mem_resp_valid && mem_resp_ready;
@@ -213,5 +213,12 @@ module cws_lsu_stall_props
 
   p_stall_bound :
   assert property (@(posedge i_clk) disable iff (!rst_n) wait_r <= WAIT_W'(STALL_BOUND));
+
+`ifdef CWS_PROOF_COVER
+  // The bound is reached
+  c_stall_bound :
+  cover property (@(posedge i_clk) disable iff (!rst_n)
+      access_ready && (wait_r == WAIT_W'(STALL_BOUND)));
+`endif
 
 endmodule

@@ -26,7 +26,11 @@ FORMAL_PROOFS := \
   read_order.step \
   read_order.eligible \
   read_order.reads \
-  read_order.cover
+  read_order.cover \
+  lsu_split.prove \
+  lsu_split.cover \
+  lsu_stall.bound \
+  lsu_stall.cover
 
 formal_file = $(firstword $(subst ., ,$(1)))
 formal_task = $(word 2,$(subst ., ,$(1)))

@@ -1,13 +1,22 @@
-# A3 stall bound of the L1 with a memory side that answers in bounded time
+# A3 stall bound of the L1 with a memory side that answers in bounded time.
+# The cover task shows the bound is reached.
+[tasks]
+bound
+cover
+
 [options]
-mode prove
+bound: mode bmc
+bound: depth 22
+cover: mode cover
+cover: depth 16
 timeout 480
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
-read_slang -D CWS_SIZE_PROOF cws_pkg.sv cws_lsu_pkg.sv cws_sram_1rw.sv cws_lsu_l1.sv cws_lsu_memq.sv cws_lsu_stall_props.sv --top cws_lsu_stall_props
+bound: read_slang -D CWS_SIZE_PROOF cws_pkg.sv cws_lsu_pkg.sv cws_sram_1rw.sv cws_lsu_l1.sv cws_lsu_memq.sv cws_lsu_stall_props.sv --top cws_lsu_stall_props
+cover: read_slang -D CWS_SIZE_PROOF -D CWS_PROOF_COVER cws_pkg.sv cws_lsu_pkg.sv cws_sram_1rw.sv cws_lsu_l1.sv cws_lsu_memq.sv cws_lsu_stall_props.sv --top cws_lsu_stall_props
 prep -top cws_lsu_stall_props
 
 [files]
