@@ -256,6 +256,127 @@ a fill of a stale MSHR reaching the lookup; a fill taking the lookup while
 an access waits; a shared access forwarded from the sub-word write-back
 register; and a fill replacing a valid copy.
 
+Proofs
+------
+
+The proofs run under SymbiYosys at the proof size (4 lanes, 16-byte lines,
+2 sets of 2 ways, 2 MSHRs of 2 targets, 2 table entries, a memory request
+queue of 2 and shared memory of 4 banks of 4 words). Each one is a property
+module in ``formal/`` that instantiates the units under proof, constrains
+their free inputs to the rules of the interface specification and asserts
+the property. ``make formal`` runs them together with the issue stage's
+proofs and prints one line per proof with its result, its kind and its run
+time.
+
+Every property is also a concurrent assertion in a checker bound into the
+unit. ``cws_lsu_split_sva_bind.sv`` (listed in
+``formal/cws_lsu_split_sva.f``) binds ``cws_lsu_split_sva`` into
+``cws_lsu_shared`` and ``cws_lsu_stall_sva`` into ``cws_lsu``, so every
+``tb_lsu`` run that reads the list checks them at its size. The split proof
+reads the same file and proves the checker's assertions themselves. The
+stall checker cannot use the proof's fixed bound, because the testbench's
+memory side has random latency, so it measures the memory side's delays and
+checks the bound derived below from them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 11 21 11 10 20 17 10
+
+   * - Proof
+     - Property
+     - Units
+     - Kind
+     - Assumptions on the inputs
+     - Left out
+     - Run time
+   * - ``lsu_split.prove``
+     - Each access of a shared micro-op serves exactly the unserved lanes
+       whose row is the row of the lowest unserved lane on their bank, so
+       no lane is served twice. The micro-op leaves with every accessing
+       lane served, after as many accesses as its conflict degree (the
+       most distinct rows its lanes use in one bank), and its last access
+       carries the last flag. Only a micro-op without lanes leaves without
+       an access. Each access enables exactly the banks its lanes use, with
+       one row per bank that every served lane on the bank uses, and writes
+       the bytes of its lanes with the highest lane's byte on a common byte.
+       The registered replay mask always equals the unserved lanes.
+     - ``cws_lsu_shared`` with its banks and write-back register
+     - induction
+     - Reset in the first cycle only. Only shared micro-ops are offered,
+       an unknown opcode with no lanes, and a micro-op is held unchanged
+       until released. Lanes, lane addresses, byte enables and data are
+       free, so sub-word stores hold the split at any point.
+     - A1 and the range check (address bits above the shared size are
+       free and unused), the data read from the banks, the PMT.
+     - 23 s unloaded
+   * - ``lsu_split.cover``
+     - Reachability under the same assumptions: a micro-op released after
+       four accesses, and a conflict replay held by a sub-word merge.
+     - as ``lsu_split.prove``
+     - covered within depth 12
+     - as ``lsu_split.prove``
+     - Only shows the scenarios are reachable.
+     - see below
+   * - ``lsu_stall.bound``
+     - A line access waiting at A3 passes within B = 9 cycles, whatever
+       the result port does.
+     - ``cws_lsu_l1`` and ``cws_lsu_memq``
+     - bounded, depth 22. Every wait that starts by cycle 12 is covered,
+       and the longest wait found starts in cycle 5.
+     - Reset in the first cycle only. The access is a valid global access
+       with lanes, held unchanged until taken. ``L1_ENABLE`` and the
+       invalidate are free. The memory side takes a request within M = 2
+       cycles of offering it (it refuses at most one cycle in a row). It
+       offers a read's answer within N = 4 cycles of taking the read, or
+       right after an answer it holds is taken, and then answers overdue
+       reads first. An answer is held until taken and answers only a read
+       in flight. Write acknowledges come at any time.
+     - The PMT and the result port, since nothing from them reaches A3.
+       A0 to A2, whose access the input stands for. Induction: PDR did not
+       finish within 10 minutes, nor with the lines narrowed to eight.
+     - see below
+   * - ``lsu_stall.cover``
+     - Reachability: an access passes A3 after waiting exactly B = 9
+       cycles, so the bound is tight.
+     - as ``lsu_stall.bound``
+     - covered within depth 16
+     - as ``lsu_stall.bound``
+     - Only shows the bound is reached.
+     - see below
+
+A3 holds an access for three reasons: a fill takes the lookup, the access
+needs an MSHR while none is free (or its line's open MSHR has all its
+targets), or it needs a queue entry while the request queue is full. No
+access passes A3 while one waits, so no read is added during a wait and
+every fill that takes the lookup belongs to an MSHR that was live when the
+wait began. The longest wait at the proof size goes as follows. The access
+arrives in cycle 0 right behind the access that allocated the second MSHR,
+with both reads in the queue and neither MSHR open for its line. The first
+read was already refused in cycle -1, so it is taken in cycle 0 and
+answered in cycle N = 4. Its fill takes the lookup in cycles 5 and 6 (two
+targets), its last target frees the MSHR from A5 in cycle 8, and the access
+allocates in cycle 9, so B = 9 for M = 2 and N = 4 at the proof size. The
+second fill can take the lookup only after the first, so it never delays
+the freed MSHR. With B = 8 the proof fails with this trace at step 15.
+
+For any size, we bound the wait with the memory side's measured delays
+instead. Let M be one more than the longest run of refused request cycles
+and N the longest time from taking a read to taking its answer. Every
+request queued at the start of a wait is taken by cycle
+``MEMQ_ENTRIES`` x M - 1 and answered N cycles later at the latest. The
+fill buffer then holds at most ``FILL_ENTRIES`` fills of at most
+``MSHR_TARGETS`` lookup cycles each, and an MSHR is free three cycles after
+its last target passes the lookup, so
+
+   wait <= ``MEMQ_ENTRIES`` x M + N + ``FILL_ENTRIES`` x ``MSHR_TARGETS`` + 2
+
+which is 4M + N + 10 at full size and 2M + N + 6 at the proof size. The
+checker ``cws_lsu_stall_sva`` checks this relation in every cycle with M
+and N measured so far, a read still waiting for its answer counting with
+its age plus one. Note that this N includes the cycles an answer waits for
+room in the fill buffer, while the proof's N ends when the answer is
+offered. The relation is derived and checked in simulation, not proved.
+
 Attached build
 --------------
 
