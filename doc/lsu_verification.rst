@@ -266,7 +266,8 @@ module in ``formal/`` that instantiates the units under proof, constrains
 their free inputs to the rules of the interface specification and asserts
 the property. ``make formal`` runs them together with the issue stage's
 proofs and prints one line per proof with its result, its kind and its run
-time.
+time. The run times below come from single ``make`` runs of each proof on a
+loaded machine (``lsu_split.prove`` takes 23 s on an idle one).
 
 Every property is also a concurrent assertion in a checker bound into the
 unit. ``cws_lsu_split_sva_bind.sv`` (listed in
@@ -308,7 +309,7 @@ checks the bound derived below from them.
        free, so sub-word stores hold the split at any point.
      - A1 and the range check (address bits above the shared size are
        free and unused), the data read from the banks, the PMT.
-     - 23 s unloaded
+     - 182 s
    * - ``lsu_split.cover``
      - Reachability under the same assumptions: a micro-op released after
        four accesses, and a conflict replay held by a sub-word merge.
@@ -316,7 +317,7 @@ checks the bound derived below from them.
      - covered within depth 12
      - as ``lsu_split.prove``
      - Only shows the scenarios are reachable.
-     - see below
+     - 14 s
    * - ``lsu_stall.bound``
      - A line access waiting at A3 passes within B = 9 cycles, whatever
        the result port does.
@@ -334,7 +335,7 @@ checks the bound derived below from them.
      - The PMT and the result port, since nothing from them reaches A3.
        A0 to A2, whose access the input stands for. Induction: PDR did not
        finish within 10 minutes, nor with the lines narrowed to eight.
-     - see below
+     - 126 s
    * - ``lsu_stall.cover``
      - Reachability: an access passes A3 after waiting exactly B = 9
        cycles, so the bound is tight.
@@ -342,7 +343,7 @@ checks the bound derived below from them.
      - covered within depth 16
      - as ``lsu_stall.bound``
      - Only shows the bound is reached.
-     - see below
+     - 36 s
 
 A3 holds an access for three reasons: a fill takes the lookup, the access
 needs an MSHR while none is free (or its line's open MSHR has all its

@@ -12,7 +12,8 @@ cover: depth 16
 timeout 480
 
 [engines]
-smtbmc yices
+bound: abc bmc3
+cover: smtbmc yices
 
 [script]
 bound: read_slang -D CWS_SIZE_PROOF cws_pkg.sv cws_lsu_pkg.sv cws_sram_1rw.sv cws_lsu_l1.sv cws_lsu_memq.sv cws_lsu_stall_props.sv --top cws_lsu_stall_props
