@@ -273,11 +273,12 @@ Every property is also a concurrent assertion in a checker bound into the
 unit. ``cws_lsu_split_sva_bind.sv`` (listed in
 ``formal/cws_lsu_split_sva.f``) binds ``cws_lsu_split_sva`` into
 ``cws_lsu_shared`` and ``cws_lsu_stall_sva`` into ``cws_lsu``, so every
-``tb_lsu`` run that reads the list checks them at its size. The split proof
-reads the same file and proves the checker's assertions themselves. The
-stall checker cannot use the proof's fixed bound, because the testbench's
-memory side has random latency, so it measures the memory side's delays and
-checks the bound derived below from them.
+``tb_lsu`` run that reads the list checks them at its size. The proofs read
+the same file, so ``lsu_split.prove`` proves the split checker's
+assertions themselves. The stall checker cannot use the proof's fixed
+bound, because the testbench's memory side has random latency, so it
+measures the memory side's delays and checks the bound derived below from
+them. ``lsu_stall.bound`` checks that assertion as well.
 
 .. list-table::
    :header-rows: 1
@@ -309,7 +310,7 @@ checks the bound derived below from them.
        free, so sub-word stores hold the split at any point.
      - A1 and the range check (address bits above the shared size are
        free and unused), the data read from the banks, the PMT.
-     - 182 s
+     - 95 s
    * - ``lsu_split.cover``
      - Reachability under the same assumptions: a micro-op released after
        four accesses, and a conflict replay held by a sub-word merge.
@@ -317,10 +318,11 @@ checks the bound derived below from them.
      - covered within depth 12
      - as ``lsu_split.prove``
      - Only shows the scenarios are reachable.
-     - 14 s
+     - 5 s
    * - ``lsu_stall.bound``
      - A line access waiting at A3 passes within B = 9 cycles, whatever
-       the result port does.
+       the result port does. The wait also stays within the bound that the
+       stall checker computes from the measured delays.
      - ``cws_lsu_l1`` and ``cws_lsu_memq``
      - bounded, depth 22. Every wait that starts by cycle 12 is covered,
        and the longest wait found starts in cycle 5.
@@ -335,7 +337,7 @@ checks the bound derived below from them.
      - The PMT and the result port, since nothing from them reaches A3.
        A0 to A2, whose access the input stands for. Induction: PDR did not
        finish within 10 minutes, nor with the lines narrowed to eight.
-     - 126 s
+     - 135 s
    * - ``lsu_stall.cover``
      - Reachability: an access passes A3 after waiting exactly B = 9
        cycles, so the bound is tight.
@@ -343,7 +345,7 @@ checks the bound derived below from them.
      - covered within depth 16
      - as ``lsu_stall.bound``
      - Only shows the bound is reached.
-     - 36 s
+     - 9 s
 
 A3 holds an access for three reasons: a fill takes the lookup, the access
 needs an MSHR while none is free (or its line's open MSHR has all its
@@ -376,7 +378,8 @@ checker ``cws_lsu_stall_sva`` checks this relation in every cycle with M
 and N measured so far, a read still waiting for its answer counting with
 its age plus one. Note that this N includes the cycles an answer waits for
 room in the fill buffer, while the proof's N ends when the answer is
-offered. The relation is derived and checked in simulation, not proved.
+offered. The relation is proved only at the proof size, to depth 22 and
+under the proof's memory side, and is checked in simulation at every size.
 
 Attached build
 --------------

@@ -296,11 +296,15 @@ module cws_lsu_stall_sva
 
 endmodule
 
+// Each proof elaborates only its own units, so it leaves out the other bind
+`ifndef CWS_LSU_STALL_PROOF
 bind cws_lsu_shared cws_lsu_split_sva u_split_sva (.*);
+`endif
 
-// The split proof elaborates cws_lsu_shared without the top
 `ifndef CWS_LSU_SPLIT_PROOF
+`ifndef CWS_LSU_STALL_PROOF
 bind cws_lsu cws_lsu_stall_sva u_stall_sva (.*);
+`endif
 `endif
 
 /* verilator lint_on DECLFILENAME */

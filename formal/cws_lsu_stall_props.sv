@@ -214,6 +214,20 @@ module cws_lsu_stall_props
   p_stall_bound :
   assert property (@(posedge i_clk) disable iff (!rst_n) wait_r <= WAIT_W'(STALL_BOUND));
 
+  // The simulation checker's bound from measured delays
+  cws_lsu_stall_sva u_stall_sva (
+      .i_clk           (i_clk),
+      .i_rst_n         (rst_n),
+      .access_valid    (i_access_valid),
+      .access_ready    (access_ready),
+      .o_mem_req_valid (mem_req_valid),
+      .i_mem_req_ready (i_mem_req_ready),
+      .o_mem_req       (mem_req),
+      .i_mem_resp_valid(i_mem_resp_valid),
+      .o_mem_resp_ready(mem_resp_ready),
+      .i_mem_resp      (i_mem_resp)
+  );
+
 `ifdef CWS_PROOF_COVER
   // The bound is reached
   c_stall_bound :
