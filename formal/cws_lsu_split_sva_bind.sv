@@ -202,15 +202,11 @@ endmodule
 
 // A3 stall bound, with the memory side's delays measured
 //
-// An access waiting at A3 passes within QUEUE_ENTRIES * M + N +
-// FILL_ENTRIES * MSHR_TARGETS + 2 cycles, where M is one more than the
-// longest run of cycles in which a request was refused so far and N the
-// longest time from taking a read to taking its answer, a read still
-// waiting counting with its age plus one. No access passes A3 while it
-// waits, so no read is added. Every queued request is taken by cycle
-// QUEUE_ENTRIES * M - 1 of the wait and answered N cycles later, the fill
-// buffer then holds at most FILL_ENTRIES fills of up to MSHR_TARGETS cycles
-// each, and an MSHR is free three cycles after its last target passes.
+// An access waiting at A3 passes within MEMQ_ENTRIES * M + N +
+// FILL_ENTRIES * MSHR_TARGETS + 2 cycles. M is one more than the longest
+// run of refused request cycles so far, and N the longest time from taking
+// a read to taking its answer, where a read still waiting counts with its
+// age plus one. The verification plan derives the bound.
 module cws_lsu_stall_sva
   import cws_pkg::*;
   import cws_lsu_pkg::*;
