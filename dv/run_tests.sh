@@ -13,15 +13,15 @@ known_file=dv/tests/known_issues.txt
 lsu_list=rtl/cws_lsu.f
 
 # Builds: folder, simulator run (sim or -), top, file lists, test list,
-# defines and Verilator options. A list in brackets is read only when it exists, which lets the
-# unit's SVA binds join its testbench once they land. The list "lsu" is the
+# defines and Verilator options. The unit's proof checkers are bound into
+# its standalone builds. The list "lsu" is the
 # unit's list less the files that the issue stage's list already holds, so
 # no package is read twice. A known issue of an attached build is listed as
 # attached/NAME. The unit's cover points sit in generate loops, so its
 # builds keep every instance's counts apart. Options that start with -- go to
 # Verilator only.
 lsu_flags=--coverage-per-instance
-lsu_sva="[formal/cws_lsu_sva.f],[formal/cws_lsu_split_sva.f]"
+lsu_sva=formal/cws_lsu_sva.f,formal/cws_lsu_split_sva.f
 builds=(
   "stack sim tb_top rtl/cws_stack.f,formal/cws_sva.f,dv/tb/files.f dv/tests/tests.txt"
   "barrier sim tb_top rtl/cws_barrier.f,formal/cws_sva.f,dv/tb/files.f dv/tests/tests_barrier.txt +define+CWS_DIV_BARRIER"

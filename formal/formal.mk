@@ -34,7 +34,11 @@ FORMAL_PROOFS := \
   lsu_mshr.cover \
   lsu_fill.prove \
   lsu_fill.trace \
-  lsu_fill.cover
+  lsu_fill.cover \
+  lsu_split.prove \
+  lsu_split.cover \
+  lsu_stall.bound \
+  lsu_stall.cover
 
 formal_file = $(firstword $(subst ., ,$(1)))
 formal_task = $(word 2,$(subst ., ,$(1)))
