@@ -2,13 +2,13 @@
 
 module tb_apb_regs;
   import cws_pkg::*;
+  import cws_unit_tb_pkg::*;
 
   localparam int WIDTH = 8;
   localparam logic [WIDTH-1:0] TOP = '1;
   localparam int SPAN = 1 << WIDTH;
   localparam int WATCHDOG_CYCLES = 200_000;
   localparam int RANDOM_CYCLES = 6_000;
-  localparam int MAX_REPORTS = 20;
 
   // Counter numbering: the six stall causes, then issue and cycle
   localparam int CNT_ISSUE = NUM_STALL_CAUSES;
@@ -33,43 +33,36 @@ module tb_apb_regs;
     forever #5 clk = ~clk;
   end
 
+  cws_unit_apb apb (.i_clk(clk));
+
   // Unit under test
-  logic                          psel;
-  logic                          penable;
-  logic                          pwrite;
-  logic    [APB_ADDR_W-1:0]      paddr;
-  logic    [APB_DATA_W-1:0]      pwdata;
-  logic    [           3:0]      pstrb;
-  logic                          pready;
-  logic    [APB_DATA_W-1:0]      prdata;
-  logic                          pslverr;
-  logic                          policy;
-  logic                          launch_valid;
-  launch_t                       launch;
-  logic    [ NUM_WARPS-1:0][1:0] warp_state;
-  logic                          fault_valid;
-  logic    [    WARP_W-1:0]      fault_warp;
-  logic    [      PC_W-1:0]      fault_pc;
-  logic    [           3:0]      fault_cause;
-  logic                          issue_valid;
-  logic                          stall_valid;
-  logic    [           2:0]      stall_cause;
+  logic                         policy;
+  logic                         launch_valid;
+  launch_t                      launch;
+  logic    [NUM_WARPS-1:0][1:0] warp_state;
+  logic                         fault_valid;
+  logic    [   WARP_W-1:0]      fault_warp;
+  logic    [     PC_W-1:0]      fault_pc;
+  logic    [          3:0]      fault_cause;
+  logic                         issue_valid;
+  logic                         stall_valid;
+  logic    [          2:0]      stall_cause;
 
   cws_apb_regs #(
       .COUNTER_W(WIDTH)
   ) u_dut (
       .i_clk               (clk),
       .i_rst_n             (rst_n),
-      .i_psel              (psel),
-      .i_penable           (penable),
-      .i_pwrite            (pwrite),
-      .i_paddr             (paddr),
-      .i_pwdata            (pwdata),
-      .i_pstrb             (pstrb),
+      .i_psel              (apb.psel),
+      .i_penable           (apb.penable),
+      .i_pwrite            (apb.pwrite),
+      .i_paddr             (apb.paddr),
+      .i_pwdata            (apb.pwdata),
+      .i_pstrb             (apb.pstrb),
       .i_pprot             (3'b000),
-      .o_pready            (pready),
-      .o_prdata            (prdata),
-      .o_pslverr           (pslverr),
+      .o_pready            (apb.pready),
+      .o_prdata            (apb.prdata),
+      .o_pslverr           (apb.pslverr),
       .o_policy            (policy),
       .o_launch_valid      (launch_valid),
       .o_launch            (launch),
@@ -102,7 +95,6 @@ module tb_apb_regs;
   int                  fault_pct;
   bit                  fault_quiet;
 
-  int                  errors;
   int                  seed;
   longint              cycle;
   longint              reads_checked;
@@ -122,9 +114,10 @@ module tb_apb_regs;
     return $sformatf("STALL_COUNT[%0d]", k);
   endfunction
 
-  function automatic void report(string msg);
-    errors++;
-    if (errors <= MAX_REPORTS) $display("ERROR: [%0d] %s", cycle, msg);
+  unit_check check = new("tb_apb_regs");
+
+  function automatic void report(string text);
+    check.error(int'(cycle), text);
   endfunction
 
   // Model value of a register and the bits the check compares
@@ -162,10 +155,10 @@ module tb_apb_regs;
   always @(posedge clk) begin
     bit write_done;
     cycle++;
-    write_done = psel && penable && pwrite && pstrb == 4'hF;
+    write_done = apb.psel && apb.penable && apb.pwrite && apb.pstrb == 4'hF;
     if (!rst_n) model_reset();
     else begin
-      if (write_done && paddr == ADDR_COUNTER_CTRL && pwdata[0]) begin
+      if (write_done && apb.paddr == ADDR_COUNTER_CTRL && apb.pwdata[0]) begin
         for (int k = 0; k < NUM_CNT; k++) m_count[k] = '0;
         clears_seen++;
       end else begin
@@ -173,7 +166,7 @@ module tb_apb_regs;
         if (issue_valid) m_count[CNT_ISSUE]++;
         if (stall_valid) m_count[int'(stall_cause)]++;
       end
-      if (write_done && paddr == ADDR_FAULT_STATUS && pwdata[0]) begin
+      if (write_done && apb.paddr == ADDR_FAULT_STATUS && apb.pwdata[0]) begin
         m_fault_count = '0;
         m_fault_valid = 1'b0;
         m_fault_warp = '0;
@@ -235,27 +228,22 @@ module tb_apb_regs;
   task automatic apb_access(bit write, logic [APB_ADDR_W-1:0] addr, logic [31:0] data,
                             output logic [31:0] rdata);
     logic [31:0] expected, mask;
-    psel = 1'b1;
-    penable = 1'b0;
-    pwrite = write;
-    paddr = addr;
-    pwdata = data;
-    pstrb = write ? 4'hF : 4'h0;
-    mid_cycle();
-    penable = 1'b1;
-    #1;
-    rdata = prdata;
-    if (pready !== 1'b1 || pslverr !== 1'b0)
+    apb.start(write, addr, data, write ? 4'hF : 4'h0);
+    rdata = apb.prdata;
+    if (apb.pready !== 1'b1 || apb.pslverr !== 1'b0)
       report($sformatf(
-             "%s of %03h: PREADY %b PSLVERR %b", write ? "write" : "read", addr, pready, pslverr));
+             "%s of %03h: PREADY %b PSLVERR %b",
+             write ? "write" : "read",
+             addr,
+             apb.pready,
+             apb.pslverr
+             ));
     if (!write && model_read(addr, expected, mask)) begin
       reads_checked++;
       if ((rdata & mask) !== (expected & mask))
         report($sformatf("read of %03h gave %08h, model %08h", addr, rdata, expected));
     end
-    mid_cycle();
-    psel = 1'b0;
-    penable = 1'b0;
+    apb.stop();
   endtask
 
   task automatic apb_read(logic [APB_ADDR_W-1:0] addr, output logic [31:0] rdata);
@@ -402,35 +390,22 @@ module tb_apb_regs;
     apb_read(ADDR_FAULT_COUNT, data);
   endtask
 
-  // Watchdog
-  initial begin
-    repeat (WATCHDOG_CYCLES) @(posedge clk);
-    $display("FAIL: tb_apb_regs (watchdog after %0d cycles)", WATCHDOG_CYCLES);
-    $fatal(1);
-  end
+  always @(posedge clk) check.watchdog(int'(cycle), WATCHDOG_CYCLES);
 
   initial begin
     logic [31:0] data;
-    seed = 1;
-    void'($value$plusargs("seed=%d", seed));
-    void'($urandom(seed));
-    errors = 0;
+    seed = seed_random();
     cycle = 0;
     reads_checked = 0;
     clears_seen = 0;
     saturated_faults = 0;
     for (int k = 0; k < NUM_CNT; k++) wraps_seen[k] = 0;
-    drive_mode = DRIVE_IDLE;
+    drive_mode  = DRIVE_IDLE;
     drive_cause = 0;
-    fault_pct = 0;
+    fault_pct   = 0;
     fault_quiet = 1'b0;
-    warp_state = '0;
-    psel = 1'b0;
-    penable = 1'b0;
-    pwrite = 1'b0;
-    paddr = '0;
-    pwdata = '0;
-    pstrb = '0;
+    warp_state  = '0;
+    apb.idle();
     model_reset();
     rst_n = 1'b0;
     repeat (4) mid_cycle();
@@ -458,24 +433,20 @@ module tb_apb_regs;
         report($sformatf("%s was never read across its wrap", counter_name(k)));
     end
     if (saturated_faults < SPAN) report("FAULT_COUNT was not driven far past its top value");
-    if (errors == 0) begin
-      $display("PASS: tb_apb_regs");
-      $finish;
-    end else begin
-      $display("FAIL: tb_apb_regs (%0d errors)", errors);
-      $fatal(1);
-    end
+    check.finish();
   end
 
   // Assertions
   a_pready_outside_reset :
-  assert property (@(posedge clk) pready === rst_n)
+  assert property (@(posedge clk) apb.pready === rst_n)
   else report("PREADY does not follow reset");
   a_no_launch :
   assert property (@(posedge clk) disable iff (!rst_n) launch_valid === 1'b0)
   else report("a launch came out with no LAUNCH_CMD write");
   a_read_data_known :
-  assert property (@(posedge clk) disable iff (!rst_n) psel && penable |-> !$isunknown(prdata))
+  assert property (@(posedge clk) disable iff (!rst_n) apb.psel && apb.penable |-> !$isunknown(
+      apb.prdata
+  ))
   else report("read data unknown in an access phase");
 
 endmodule

@@ -3,10 +3,9 @@
 module tb_lsu_agu;
   import cws_pkg::*;
   import cws_lsu_pkg::*;
+  import cws_unit_tb_pkg::*;
 
-  localparam int CLOCK_HALF = 5;
   localparam int WATCHDOG_CYCLES = 200_000;
-  localparam int MAX_REPORTS = 20;
   localparam int BUFFER_ENTRIES = 2;
   localparam int RATE_UOPS = 400;
   localparam int RANDOM_UOPS = 6_000;
@@ -83,7 +82,6 @@ module tb_lsu_agu;
   expected_t split_queue            [          $];
 
   // Results
-  int        errors;
   int        cycle;
   int        accepted;
   int        uops_checked;
@@ -98,33 +96,20 @@ module tb_lsu_agu;
   int        cover_wrap;
   int        cover_high_bit;
 
-  // Clock and watchdog
+  // Clock, watchdog and verdict
   initial begin
     clk = 1'b0;
-    forever #(CLOCK_HALF) clk = ~clk;
+    forever #5 clk = ~clk;
   end
 
+  unit_check check = new("tb_lsu_agu");
+
   always @(posedge clk) begin
-    if (cycle > WATCHDOG_CYCLES) begin
-      $display("ERROR: watchdog expired after %0d cycles", cycle);
-      $display("FAIL: tb_lsu_agu (%0d errors)", errors + 1);
-      $fatal(1);
-    end
+    check.watchdog(cycle, WATCHDOG_CYCLES);
   end
 
   function automatic void report(string text);
-    errors++;
-    if (errors <= MAX_REPORTS) begin
-      $display("ERROR: cycle %0d: %s", cycle, text);
-    end
-  endfunction
-
-  function automatic int random_range(int low, int high);
-    return low + int'($urandom % unsigned'(high - low + 1));
-  endfunction
-
-  function automatic bit chance(int percent);
-    return int'($urandom % 100) < percent;
+    check.error(cycle, text);
   endfunction
 
   // Reference decode
@@ -579,21 +564,11 @@ module tb_lsu_agu;
     ready_percent = 100;
   endtask
 
-  task automatic require(string name, int count);
-    if (count == 0) begin
-      report($sformatf("scenario not reached: %s", name));
-    end
-  endtask
-
   // Test sequence
   initial begin
     int seed;
-    if (!$value$plusargs("seed=%d", seed)) begin
-      seed = 1;
-    end
-    void'($urandom(seed));
+    seed = seed_random();
 
-    errors = 0;
     cycle = 0;
     offering = 1'b0;
     reset_cycles = 0;
@@ -627,26 +602,20 @@ module tb_lsu_agu;
     end
     random_phase(RANDOM_UOPS, 10, 10, 80, 60, 5, 20);
 
-    require("unknown opcode", cover_cause[LSU_ERR_OPCODE]);
-    require("misaligned lane", cover_cause[LSU_ERR_MISALIGNED]);
-    require("shared lane past the end", cover_cause[LSU_ERR_RANGE]);
-    require("unknown opcode with an empty mask", cover_empty_bad_opcode);
-    require("port buffer full", cover_port_full);
-    require("split buffer full", cover_split_full);
-    require("request waiting for a PMT entry", cover_no_entry);
-    require("reset with micro-ops in flight", cover_reset_in_flight);
-    require("address wrapping past the top", cover_wrap);
-    require("one address bit above the shared size", cover_high_bit);
+    check.require("unknown opcode", cover_cause[LSU_ERR_OPCODE]);
+    check.require("misaligned lane", cover_cause[LSU_ERR_MISALIGNED]);
+    check.require("shared lane past the end", cover_cause[LSU_ERR_RANGE]);
+    check.require("unknown opcode with an empty mask", cover_empty_bad_opcode);
+    check.require("port buffer full", cover_port_full);
+    check.require("split buffer full", cover_split_full);
+    check.require("request waiting for a PMT entry", cover_no_entry);
+    check.require("reset with micro-ops in flight", cover_reset_in_flight);
+    check.require("address wrapping past the top", cover_wrap);
+    check.require("one address bit above the shared size", cover_high_bit);
 
     $display("tb_lsu_agu: seed %0d, %0d cycles, %0d accepted, %0d micro-ops checked", seed, cycle,
              accepted, uops_checked);
-    if (errors == 0) begin
-      $display("PASS: tb_lsu_agu");
-      $finish;
-    end else begin
-      $display("FAIL: tb_lsu_agu (%0d errors)", errors);
-      $fatal(1);
-    end
+    check.finish();
   end
 
 endmodule

@@ -24,16 +24,9 @@ module tb_lsu_apb_regs;
     forever #5 clk = ~clk;
   end
 
+  cws_unit_apb apb (.i_clk(clk));
+
   // Unit under test
-  logic                  psel;
-  logic                  penable;
-  logic                  pwrite;
-  logic [APB_ADDR_W-1:0] paddr;
-  logic [APB_DATA_W-1:0] pwdata;
-  logic [           3:0] pstrb;
-  logic                  pready;
-  logic [APB_DATA_W-1:0] prdata;
-  logic                  pslverr;
   logic                  l1_enable;
   logic                  invalidate;
   logic [NUM_EVENTS-1:0] events;
@@ -49,16 +42,16 @@ module tb_lsu_apb_regs;
   ) u_dut (
       .i_clk                (clk),
       .i_rst_n              (rst_n),
-      .i_psel               (psel),
-      .i_penable            (penable),
-      .i_pwrite             (pwrite),
-      .i_paddr              (paddr),
-      .i_pwdata             (pwdata),
-      .i_pstrb              (pstrb),
+      .i_psel               (apb.psel),
+      .i_penable            (apb.penable),
+      .i_pwrite             (apb.pwrite),
+      .i_paddr              (apb.paddr),
+      .i_pwdata             (apb.pwdata),
+      .i_pstrb              (apb.pstrb),
       .i_pprot              (3'b000),
-      .o_pready             (pready),
-      .o_prdata             (prdata),
-      .o_pslverr            (pslverr),
+      .o_pready             (apb.pready),
+      .o_prdata             (apb.prdata),
+      .o_pslverr            (apb.pslverr),
       .o_l1_enable          (l1_enable),
       .o_invalidate         (invalidate),
       .i_event_uop          (events[0]),
@@ -180,9 +173,10 @@ module tb_lsu_apb_regs;
     bit          err_clear;
     bit          counter_clear;
     logic [31:0] unused;
-    write_ok = psel && penable && pwrite && !model_access(1'b1, paddr, pstrb, unused);
-    err_clear = write_ok && (paddr == LSU_ADDR_ERR_STATUS) && pwdata[0];
-    counter_clear = write_ok && (paddr == LSU_ADDR_COUNTER_CTRL) && pwdata[1];
+    write_ok = apb.psel && apb.penable && apb.pwrite &&
+        !model_access(1'b1, apb.paddr, apb.pstrb, unused);
+    err_clear = write_ok && (apb.paddr == LSU_ADDR_ERR_STATUS) && apb.pwdata[0];
+    counter_clear = write_ok && (apb.paddr == LSU_ADDR_COUNTER_CTRL) && apb.pwdata[1];
     if (!rst_n) begin
       model_reset();
     end else begin
@@ -230,13 +224,13 @@ module tb_lsu_apb_regs;
         m_err_count = '0;
       end
 
-      if (write_ok && (paddr == LSU_ADDR_CONFIG)) begin
-        m_l1_enable = pwdata[0];
+      if (write_ok && (apb.paddr == LSU_ADDR_CONFIG)) begin
+        m_l1_enable = apb.pwdata[0];
       end
-      if (write_ok && (paddr == LSU_ADDR_COUNTER_CTRL)) begin
-        m_count_enable = pwdata[0];
+      if (write_ok && (apb.paddr == LSU_ADDR_COUNTER_CTRL)) begin
+        m_count_enable = apb.pwdata[0];
       end
-      m_invalidate = write_ok && (paddr == LSU_ADDR_INVALIDATE) && pwdata[0];
+      m_invalidate = write_ok && (apb.paddr == LSU_ADDR_INVALIDATE) && apb.pwdata[0];
     end
   end
 
@@ -261,7 +255,7 @@ module tb_lsu_apb_regs;
   always @(negedge clk) begin
     #2;
     if (rst_n) begin
-      if (pready !== 1'b1) begin
+      if (apb.pready !== 1'b1) begin
         report("PREADY low outside reset");
       end
       if (l1_enable !== m_l1_enable) begin
@@ -270,7 +264,7 @@ module tb_lsu_apb_regs;
       if (invalidate !== m_invalidate) begin
         report($sformatf("invalidate %b, expected %b", invalidate, m_invalidate));
       end
-    end else if (pready !== 1'b0) begin
+    end else if (apb.pready !== 1'b0) begin
       report("PREADY high in reset");
     end
   end
@@ -285,24 +279,24 @@ module tb_lsu_apb_regs;
                             logic [3:0] strobes);
     logic [31:0] expected;
     bit          expect_error;
-    psel = 1'b1;
-    penable = 1'b0;
-    pwrite = write;
-    paddr = addr;
-    pwdata = data;
-    pstrb = strobes;
+    apb.psel = 1'b1;
+    apb.penable = 1'b0;
+    apb.pwrite = write;
+    apb.paddr = addr;
+    apb.pwdata = data;
+    apb.pstrb = strobes;
     mid_cycle();
-    penable = 1'b1;
+    apb.penable = 1'b1;
     #1;
     expect_error = model_access(write, addr, strobes, expected);
     slverr_checked++;
-    if (pslverr !== expect_error) begin
+    if (apb.pslverr !== expect_error) begin
       report($sformatf(
              "%s of %03h strobes %b: PSLVERR %b, expected %b",
              write ? "write" : "read",
              addr,
              strobes,
-             pslverr,
+             apb.pslverr,
              expect_error
              ));
     end
@@ -311,13 +305,13 @@ module tb_lsu_apb_regs;
       if (expect_error) begin
         expected = '0;
       end
-      if (prdata !== expected) begin
-        report($sformatf("read of %03h gave %08h, expected %08h", addr, prdata, expected));
+      if (apb.prdata !== expected) begin
+        report($sformatf("read of %03h gave %08h, expected %08h", addr, apb.prdata, expected));
       end
     end
     mid_cycle();
-    psel = 1'b0;
-    penable = 1'b0;
+    apb.psel = 1'b0;
+    apb.penable = 1'b0;
   endtask
 
   task automatic apb_read(logic [APB_ADDR_W-1:0] addr);
@@ -409,12 +403,7 @@ module tb_lsu_apb_regs;
     quiet = 1'b0;
     event_percent = 0;
     error_percent = 0;
-    psel = 1'b0;
-    penable = 1'b0;
-    pwrite = 1'b0;
-    paddr = '0;
-    pwdata = '0;
-    pstrb = '0;
+    apb.idle();
     model_reset();
 
     rst_n = 1'b0;

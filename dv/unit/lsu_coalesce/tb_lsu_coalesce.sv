@@ -3,10 +3,9 @@
 module tb_lsu_coalesce;
   import cws_pkg::*;
   import cws_lsu_pkg::*;
+  import cws_unit_tb_pkg::*;
 
-  localparam int CLOCK_HALF = 5;
   localparam int WATCHDOG_CYCLES = 400_000;
-  localparam int MAX_REPORTS = 20;
   localparam int BUFFER_ENTRIES = 2;
   localparam int RATE_UOPS = 400;
   localparam int RANDOM_UOPS = 1_500;
@@ -61,7 +60,6 @@ module tb_lsu_coalesce;
   int               buffered;
 
   // Results
-  int               errors;
   int               cycle;
   int               uops_done;
   int               accesses_checked;
@@ -74,33 +72,20 @@ module tb_lsu_coalesce;
   int               cover_reset_in_flight;
   int               cover_emit_while_popped;
 
-  // Clock and watchdog
+  // Clock, watchdog and verdict
   initial begin
     clk = 1'b0;
-    forever #(CLOCK_HALF) clk = ~clk;
+    forever #5 clk = ~clk;
   end
 
+  unit_check check = new("tb_lsu_coalesce");
+
   always @(posedge clk) begin
-    if (cycle > WATCHDOG_CYCLES) begin
-      $display("ERROR: watchdog expired after %0d cycles", cycle);
-      $display("FAIL: tb_lsu_coalesce (%0d errors)", errors + 1);
-      $fatal(1);
-    end
+    check.watchdog(cycle, WATCHDOG_CYCLES);
   end
 
   function automatic void report(string text);
-    errors++;
-    if (errors <= MAX_REPORTS) begin
-      $display("ERROR: cycle %0d: %s", cycle, text);
-    end
-  endfunction
-
-  function automatic int random_range(int low, int high);
-    return low + int'($urandom % unsigned'(high - low + 1));
-  endfunction
-
-  function automatic bit chance(int percent);
-    return int'($urandom % 100) < percent;
+    check.error(cycle, text);
   endfunction
 
   // Byte address of a lane's word, as the memory sees it
@@ -472,21 +457,11 @@ module tb_lsu_coalesce;
     ready_percent = 100;
   endtask
 
-  task automatic require(string name, int count);
-    if (count == 0) begin
-      report($sformatf("scenario not reached: %s", name));
-    end
-  endtask
-
   // Test sequence
   initial begin
     int seed;
-    if (!$value$plusargs("seed=%d", seed)) begin
-      seed = 1;
-    end
-    void'($urandom(seed));
+    seed = seed_random();
 
-    errors = 0;
     cycle = 0;
     presenting = 1'b0;
     gap_percent = 0;
@@ -513,22 +488,16 @@ module tb_lsu_coalesce;
     end
     random_phase(RANDOM_UOPS, PATTERN_FEW_LINES, 60, 0, 70);
 
-    require("skid buffer full", cover_full_buffer);
-    require("micro-op on one line per lane", cover_every_lane);
-    require("two lanes writing one byte", cover_byte_overlap);
-    require("micro-op without lanes", cover_empty_uop);
-    require("reset with accesses in flight", cover_reset_in_flight);
-    require("access emitted while the head leaves", cover_emit_while_popped);
+    check.require("skid buffer full", cover_full_buffer);
+    check.require("micro-op on one line per lane", cover_every_lane);
+    check.require("two lanes writing one byte", cover_byte_overlap);
+    check.require("micro-op without lanes", cover_empty_uop);
+    check.require("reset with accesses in flight", cover_reset_in_flight);
+    check.require("access emitted while the head leaves", cover_emit_while_popped);
 
     $display("tb_lsu_coalesce: seed %0d, %0d cycles, %0d micro-ops, %0d accesses checked", seed,
              cycle, uops_done, accesses_checked);
-    if (errors == 0) begin
-      $display("PASS: tb_lsu_coalesce");
-      $finish;
-    end else begin
-      $display("FAIL: tb_lsu_coalesce (%0d errors)", errors);
-      $fatal(1);
-    end
+    check.finish();
   end
 
 endmodule

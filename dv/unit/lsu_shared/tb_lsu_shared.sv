@@ -3,10 +3,9 @@
 module tb_lsu_shared;
   import cws_pkg::*;
   import cws_lsu_pkg::*;
+  import cws_unit_tb_pkg::*;
 
-  localparam int CLOCK_HALF = 5;
   localparam int WATCHDOG_CYCLES = 400_000;
-  localparam int MAX_REPORTS = 20;
   localparam int RESULT_DELAY = 3;
   localparam int HOLD_DELAY = 2;
   localparam int SHARED_WORDS = SHARED_BYTES / WORD_BYTES;
@@ -80,7 +79,6 @@ module tb_lsu_shared;
   int                       reset_cycles;
 
   // Results
-  int                       errors;
   int                       cycle;
   int                       uops_done;
   int                       accesses_checked;
@@ -97,33 +95,20 @@ module tb_lsu_shared;
   int                       cover_reset_in_flight;
   int                       cover_byte_overlap;
 
-  // Clock and watchdog
+  // Clock, watchdog and verdict
   initial begin
     clk = 1'b0;
-    forever #(CLOCK_HALF) clk = ~clk;
+    forever #5 clk = ~clk;
   end
 
+  unit_check check = new("tb_lsu_shared");
+
   always @(posedge clk) begin
-    if (cycle > WATCHDOG_CYCLES) begin
-      $display("ERROR: watchdog expired after %0d cycles", cycle);
-      $display("FAIL: tb_lsu_shared (%0d errors)", errors + 1);
-      $fatal(1);
-    end
+    check.watchdog(cycle, WATCHDOG_CYCLES);
   end
 
   function automatic void report(string text);
-    errors++;
-    if (errors <= MAX_REPORTS) begin
-      $display("ERROR: cycle %0d: %s", cycle, text);
-    end
-  endfunction
-
-  function automatic int random_range(int low, int high);
-    return low + int'($urandom % unsigned'(high - low + 1));
-  endfunction
-
-  function automatic bit chance(int percent);
-    return int'($urandom % 100) < percent;
+    check.error(cycle, text);
   endfunction
 
   function automatic int word_of(lsu_agu_t op, int lane);
@@ -642,21 +627,11 @@ module tb_lsu_shared;
     fill_memory();
   endtask
 
-  task automatic require(string name, int count);
-    if (count == 0) begin
-      report($sformatf("scenario not reached: %s", name));
-    end
-  endtask
-
   // Test sequence
   initial begin
     int seed;
-    if (!$value$plusargs("seed=%d", seed)) begin
-      seed = 1;
-    end
-    void'($urandom(seed));
+    seed = seed_random();
 
-    errors = 0;
     cycle = 0;
     presenting = 1'b0;
     gap_percent = 0;
@@ -685,28 +660,22 @@ module tb_lsu_shared;
     end
     random_phase(RANDOM_UOPS, PATTERN_WINDOW, 70, 1, 0);
 
-    require("load forwarded from the write-back register", cover_forward_load);
-    require("merge on the write-back register's word", cover_forward_merge);
-    require("merge superseded by a word store", cover_superseded);
-    require("split held for a write-back", cover_hold);
-    require("broadcast of one word to several lanes", cover_broadcast);
-    require("conflict of every lane", cover_full_conflict);
-    require("micro-op without lanes", cover_empty_uop);
-    require("reset with accesses in flight", cover_reset_in_flight);
-    require("two lanes writing one byte", cover_byte_overlap);
+    check.require("load forwarded from the write-back register", cover_forward_load);
+    check.require("merge on the write-back register's word", cover_forward_merge);
+    check.require("merge superseded by a word store", cover_superseded);
+    check.require("split held for a write-back", cover_hold);
+    check.require("broadcast of one word to several lanes", cover_broadcast);
+    check.require("conflict of every lane", cover_full_conflict);
+    check.require("micro-op without lanes", cover_empty_uop);
+    check.require("reset with accesses in flight", cover_reset_in_flight);
+    check.require("two lanes writing one byte", cover_byte_overlap);
 
     $display("tb_lsu_shared: seed %0d, %0d cycles, %0d micro-ops, %0d accesses, %0d words checked",
              seed, cycle, uops_done, accesses_checked, words_checked);
     $display("tb_lsu_shared: forward %0d load %0d merge, superseded %0d, hold %0d, broadcast %0d",
              cover_forward_load, cover_forward_merge, cover_superseded, cover_hold,
              cover_broadcast);
-    if (errors == 0) begin
-      $display("PASS: tb_lsu_shared");
-      $finish;
-    end else begin
-      $display("FAIL: tb_lsu_shared (%0d errors)", errors);
-      $fatal(1);
-    end
+    check.finish();
   end
 
 endmodule

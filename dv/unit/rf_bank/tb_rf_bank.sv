@@ -2,11 +2,10 @@
 
 module tb_rf_bank;
   import cws_pkg::*;
+  import cws_unit_tb_pkg::*;
 
-  localparam int CLOCK_HALF = 5;
   localparam int WATCHDOG_CYCLES = 400_000;
   localparam int MAX_LATENCY = 8;
-  localparam int MAX_REPORTS = 20;
   localparam int RANDOM_CYCLES = 30_000;
   localparam int FULL_CYCLES = 10_000;
   localparam int DIRECTED_TRIALS = 400;
@@ -74,7 +73,6 @@ module tb_rf_bank;
   int                         booked_count;
 
   // Results
-  int                         errors;
   int                         cycle;
 
   // Requests taken in the last cycle
@@ -95,11 +93,13 @@ module tb_rf_bank;
   int                         cover_read_blocked;
   int                         cover_booked_write;
 
-  // Clock and watchdog
+  // Clock, watchdog and verdict
   initial begin
     clk = 1'b0;
-    forever #(CLOCK_HALF) clk = ~clk;
+    forever #5 clk = ~clk;
   end
+
+  unit_check check = new("tb_rf_bank");
 
   always @(posedge clk) begin
     if (rst_n !== 1'b1) begin
@@ -107,26 +107,11 @@ module tb_rf_bank;
     end else begin
       cycle <= cycle + 1;
     end
-    if (cycle > WATCHDOG_CYCLES) begin
-      $display("ERROR: watchdog expired after %0d cycles", cycle);
-      $display("FAIL: tb_rf_bank (%0d errors)", errors + 1);
-      $fatal(1);
-    end
+    check.watchdog(cycle, WATCHDOG_CYCLES);
   end
 
   function automatic void report(string text);
-    errors++;
-    if (errors <= MAX_REPORTS) begin
-      $display("ERROR: cycle %0d: %s", cycle, text);
-    end
-  endfunction
-
-  function automatic int random_range(int low, int high);
-    return low + int'($urandom % unsigned'(high - low + 1));
-  endfunction
-
-  function automatic bit chance(int percent);
-    return int'($urandom % 100) < percent;
+    check.error(cycle, text);
   endfunction
 
   function automatic row_data_t random_row_data();
@@ -447,21 +432,11 @@ module tb_rf_bank;
     idle_cycles(1);
   endtask
 
-  task automatic require(string name, int count);
-    if (count == 0) begin
-      report($sformatf("scenario not reached: %s", name));
-    end
-  endtask
-
   // Test sequence
   initial begin
     int seed;
-    if (!$value$plusargs("seed=%d", seed)) begin
-      seed = 1;
-    end
-    void'($urandom(seed));
+    seed = seed_random();
 
-    errors = 0;
     reads_checked = 0;
     lanes_checked = 0;
     expect_valid = 1'b0;
@@ -494,29 +469,23 @@ module tb_rf_bank;
     random_phase(RANDOM_CYCLES, 8, 30, 20, 60);
     sweep_rows();
 
-    require("partial-entry read hit", cover_partial_hit);
-    require("full-entry read hit", cover_full_hit);
-    require("full-entry hit in the cycle of its drain write", cover_hit_on_drain);
-    require("write merged in the drain read cycle", cover_merge_on_drain_read);
-    require("write merged in the fill cycle", cover_merge_on_fill);
-    require("write merged in the drain write cycle", cover_merge_on_drain_write);
-    require("read of the row being filled", cover_read_on_fill);
-    require("buffer full", cover_buffer_full);
-    require("read held back by an urgent drain", cover_read_blocked);
-    require("booked write", cover_booked_write);
+    check.require("partial-entry read hit", cover_partial_hit);
+    check.require("full-entry read hit", cover_full_hit);
+    check.require("full-entry hit in the cycle of its drain write", cover_hit_on_drain);
+    check.require("write merged in the drain read cycle", cover_merge_on_drain_read);
+    check.require("write merged in the fill cycle", cover_merge_on_fill);
+    check.require("write merged in the drain write cycle", cover_merge_on_drain_write);
+    check.require("read of the row being filled", cover_read_on_fill);
+    check.require("buffer full", cover_buffer_full);
+    check.require("read held back by an urgent drain", cover_read_blocked);
+    check.require("booked write", cover_booked_write);
 
     $display("tb_rf_bank: seed %0d, %0d cycles, %0d reads, %0d lanes checked", seed, cycle,
              reads_checked, lanes_checked);
     $display("tb_rf_bank: hits %0d partial %0d full %0d on drain, merges %0d/%0d/%0d, full %0d",
              cover_partial_hit, cover_full_hit, cover_hit_on_drain, cover_merge_on_drain_read,
              cover_merge_on_fill, cover_merge_on_drain_write, cover_buffer_full);
-    if (errors == 0) begin
-      $display("PASS: tb_rf_bank");
-      $finish;
-    end else begin
-      $display("FAIL: tb_rf_bank (%0d errors)", errors);
-      $fatal(1);
-    end
+    check.finish();
   end
 
 endmodule
