@@ -3,8 +3,9 @@
 module tb_div_barrier;
   import cws_pkg::*;
   import cws_barrier_ref_pkg::*;
+  import cws_unit_tb_pkg::*;
 
-  localparam longint MAX_CYCLES = 3_000_000;
+  localparam int MAX_CYCLES = 3_000_000;
   localparam int RANDOM_REQUESTS = 25_000;
   localparam int RESETS = 5;
   localparam int RESP_LIMIT = 64;
@@ -13,7 +14,6 @@ module tb_div_barrier;
   localparam int MAX_HISTORIES = 6;
   localparam int HISTORY_DEPTH = 60;
   localparam int SMALL_BARRIERS = 4;
-  localparam int RANDOM_W = ((NUM_LANES + 31) / 32) * 32;
   localparam lanes_t ALL_LANES = '1;
 
   typedef enum int {
@@ -92,7 +92,6 @@ module tb_div_barrier;
   int              run_issues      [NUM_WARPS];
 
   // Scoreboard of the request in flight
-  int              errors;
   int              histories_shown;
   longint          cycle;
   int              reset_edges;
@@ -163,13 +162,10 @@ module tb_div_barrier;
     run_issues[w] = 0;
   endfunction
 
+  unit_check check = new("tb_div_barrier", MAX_ERRORS, MAX_ERRORS);
+
   function automatic void error(string text);
-    errors++;
-    $display("ERROR cycle %0d: %s", cycle, text);
-    if (errors >= MAX_ERRORS) begin
-      $display("too many errors");
-      finish();
-    end
+    check.error(int'(cycle), text);
   endfunction
 
   // Reports a disagreement on one warp with the warp's requests since launch
@@ -227,10 +223,7 @@ module tb_div_barrier;
     accepted  = 1'b0;
     answered  = 1'b0;
     lost_warp = -1;
-    if (cycle > MAX_CYCLES) begin
-      error("watchdog expired");
-      finish();
-    end
+    check.watchdog(int'(cycle), MAX_CYCLES);
 
     // Reset
     // An answer in the first cycle of reset is ignored, later ones are errors.
@@ -336,7 +329,7 @@ module tb_div_barrier;
       held_cycles++;
       if (held_cycles > HOLD_LIMIT) begin
         error($sformatf("request of warp %0d not taken in %0d cycles", ctrl.warp, HOLD_LIMIT));
-        finish();
+        check.finish();
       end
     end
   endfunction
@@ -349,20 +342,8 @@ module tb_div_barrier;
     #1;
   endtask
 
-  function automatic void finish();
-    if (errors == 0) begin
-      $display("PASS: tb_div_barrier");
-      $finish;
-    end else begin
-      $display("FAIL: tb_div_barrier (%0d errors)", errors);
-      $fatal(1);
-    end
-  endfunction
-
   function automatic lanes_t random_lanes();
-    logic [RANDOM_W-1:0] bits;
-    for (int i = 0; i < RANDOM_W; i += 32) bits[i+:32] = $urandom;
-    return bits[NUM_LANES-1:0];
+    return random_bits#(NUM_LANES)::draw();
   endfunction
 
   // A random nonempty proper subset, or the mask itself for one thread
@@ -1102,17 +1083,16 @@ module tb_div_barrier;
   endtask
 
   initial begin
-    automatic int seed = 1;
+    automatic int seed;
     automatic int random_requests = RANDOM_REQUESTS;
     automatic int covered_directed[NUM_COV];
     automatic cover_e point;
-    errors = 0;
     cycle = 0;
     requests = 0;
     in_flight = 1'b0;
     tracing = 1'b0;
-    if ($value$plusargs("seed=%d", seed)) $display("seed %0d", seed);
-    void'($urandom(seed));
+    seed = seed_random();
+    $display("seed %0d", seed);
     void'($value$plusargs("requests=%d", random_requests));
 
     for (int w = 0; w < NUM_WARPS; w++) begin
@@ -1143,7 +1123,7 @@ module tb_div_barrier;
     test_yield_alone();
     test_lock_holder();
     test_bad_ctrl();
-    $display("directed: %0d requests, %0d errors", requests, errors);
+    $display("directed: %0d requests, %0d errors", requests, check.errors);
 
     covered_directed = covered;
     test_random(random_requests);
@@ -1158,7 +1138,7 @@ module tb_div_barrier;
     end
     if (max_latency == 0) error("no answer latency measured");
     if (max_barriers == 0) error("no barrier was ever valid");
-    finish();
+    check.finish();
   end
 
   // Assertions

@@ -5,12 +5,12 @@
 
 module tb_div_stack;
   import cws_pkg::*;
+  import cws_unit_tb_pkg::*;
 
-  localparam longint MAX_CYCLES = 2_000_000;
+  localparam int MAX_CYCLES = 2_000_000;
   localparam int RANDOM_REQUESTS = 40_000;
   localparam int RESP_TIMEOUT = STACK_DEPTH + 4;
   localparam logic [NUM_LANES-1:0] ALL_LANES = '1;
-  localparam int RANDOM_W = ((NUM_LANES + 31) / 32) * 32;
 
   typedef struct packed {
     logic [PC_W-1:0]      pc;
@@ -60,7 +60,6 @@ module tb_div_stack;
   int                           m_max_sp          [NUM_WARPS];
 
   // Scoreboard of the request in flight
-  int                           errors;
   longint                       cycle;
   bit                           in_flight;
   ctrl_req_t                    flight_req;
@@ -226,10 +225,11 @@ module tb_div_stack;
     return (held & m_live[w]) == m_live[w];
   endfunction
 
-  task automatic error(string text);
-    errors++;
-    $display("ERROR cycle %0d: %s", cycle, text);
-  endtask
+  unit_check check = new("tb_div_stack");
+
+  function automatic void error(string text);
+    check.error(int'(cycle), text);
+  endfunction
 
   // One clock edge
   // Outputs are sampled at the edge before the unit updates, inputs are
@@ -240,10 +240,7 @@ module tb_div_stack;
     cycle++;
     accepted = 1'b0;
     answered = 1'b0;
-    if (cycle > MAX_CYCLES) begin
-      error("watchdog expired");
-      finish();
-    end
+    check.watchdog(int'(cycle), MAX_CYCLES);
     if (!rst_n) return;
 
     if (resp_valid) begin
@@ -311,16 +308,6 @@ module tb_div_stack;
     end
   endtask
 
-  task automatic finish();
-    if (errors == 0) begin
-      $display("PASS: tb_div_stack");
-      $finish;
-    end else begin
-      $display("FAIL: tb_div_stack (%0d errors)", errors);
-      $fatal(1);
-    end
-  endtask
-
   // Directed helpers
   task automatic launch(int w, logic [NUM_LANES-1:0] mask);
     launch_valid <= 1'b1;
@@ -383,9 +370,7 @@ module tb_div_stack;
   endtask
 
   function automatic logic [NUM_LANES-1:0] random_mask();
-    logic [RANDOM_W-1:0] bits;
-    for (int i = 0; i < RANDOM_W; i += 32) bits[i+:32] = $urandom;
-    return bits[NUM_LANES-1:0];
+    return random_bits#(NUM_LANES)::draw();
   endfunction
 
   function automatic logic [NUM_LANES-1:0] random_split(logic [NUM_LANES-1:0] active);
@@ -718,12 +703,11 @@ module tb_div_stack;
   endtask
 
   initial begin
-    automatic int seed = 1;
-    errors = 0;
+    automatic int seed;
     cycle = 0;
     in_flight = 1'b0;
-    if ($value$plusargs("seed=%d", seed)) $display("seed %0d", seed);
-    void'($urandom(seed));
+    seed = seed_random();
+    $display("seed %0d", seed);
 
     for (int w = 0; w < NUM_WARPS; w++) model_launch(w, '0);
     rst_n <= 1'b0;
@@ -761,7 +745,7 @@ module tb_div_stack;
     $display("answers: resume %0d exit %0d fault %0d bar %0d, multi-pops %0d, full %0d",
              seen_kind[DIV_RESUME], seen_kind[DIV_EXIT], seen_kind[DIV_FAULT], seen_kind[DIV_BAR],
              seen_multi_pop, seen_full);
-    finish();
+    check.finish();
   end
 
 endmodule

@@ -4,6 +4,7 @@ module tb_lsu_l1;
   import cws_pkg::*;
   import cws_lsu_pkg::*;
   import cws_l1_ref_pkg::*;
+  import cws_unit_tb_pkg::*;
 
   localparam int CYCLES = 120_000;
   localparam int PHASE_CYCLES = 1_500;
@@ -12,9 +13,6 @@ module tb_lsu_l1;
   localparam int HOLD_LIMIT = 5_000;
   localparam int MAX_ERRORS = 20;
   localparam int MAX_LINES_PER_UOP = 3;
-  localparam int RANDOM_W = ((LINE_BITS + 31) / 32) * 32;
-  localparam int LANES_RANDOM_W = ((NUM_LANES + 31) / 32) * 32;
-  localparam int BYTES_RANDOM_W = ((LINE_BYTES + 31) / 32) * 32;
   localparam int KEY_W = PMT_W + LINE_ADDR_W;
 
   typedef enum int {
@@ -122,7 +120,6 @@ module tb_lsu_l1;
 
   // Checker state
   cws_l1_model model;
-  int          errors;
   longint      cycle;
   int          covered[NUM_COV];
 
@@ -145,60 +142,44 @@ module tb_lsu_l1;
     bit                   passed;
   } load_t;
 
-  bit                           entry_busy      [PMT_ENTRIES];
-  int                           entry_accesses  [PMT_ENTRIES];
-  int                           entry_loads     [PMT_ENTRIES];
-  load_t                        loads           [logic         [KEY_W-1:0]];
+  bit entry_busy[PMT_ENTRIES];
+  int entry_accesses[PMT_ENTRIES];
+  int entry_loads[PMT_ENTRIES];
+  load_t loads[logic [KEY_W-1:0]];
 
   // Stimulus
-  lsu_line_access_t             todo            [          $];
-  pool_e                        pool;
-  line_addr_t                   pool_lines      [          $];
-  bit                           draining;
-  bit                           access_taken;
-  bit                           next_valid_seen;
-  int                           fills_at_start;
-  logic             [PMT_W-1:0] next_entry_seen;
-  int                           held_cycles;
-  int                           store_percent;
-  int                           bypass_percent;
-  int                           long_percent;
-  int                           room_percent;
+  lsu_line_access_t todo[$];
+  pool_e pool;
+  line_addr_t pool_lines[$];
+  bit draining;
+  bit access_taken;
+  bit next_valid_seen;
+  int fills_at_start;
+  logic [PMT_W-1:0] next_entry_seen;
+  int held_cycles;
+  int store_percent;
+  int bypass_percent;
+  int long_percent;
+  int room_percent;
 
   // Helpers
 
-  function automatic void error(string text);
-    errors++;
-    $display("ERROR: cycle %0d: %s", cycle, text);
-    if (errors >= MAX_ERRORS) finish();
-  endfunction
+  unit_check check = new("tb_lsu_l1", MAX_ERRORS, MAX_ERRORS);
 
-  function automatic void finish();
-    if (errors == 0) begin
-      $display("PASS: tb_lsu_l1");
-      $finish;
-    end else begin
-      $display("FAIL: tb_lsu_l1 (%0d errors)", errors);
-      $fatal(1);
-    end
+  function automatic void error(string text);
+    check.error(int'(cycle), text);
   endfunction
 
   function automatic line_data_t random_line();
-    logic [RANDOM_W-1:0] bits;
-    for (int i = 0; i < RANDOM_W; i += 32) bits[i+:32] = $urandom;
-    return bits[LINE_BITS-1:0];
+    return random_bits#(LINE_BITS)::draw();
   endfunction
 
   function automatic logic [NUM_LANES-1:0] random_lanes();
-    logic [LANES_RANDOM_W-1:0] bits;
-    for (int i = 0; i < LANES_RANDOM_W; i += 32) bits[i+:32] = $urandom;
-    return bits[NUM_LANES-1:0];
+    return random_bits#(NUM_LANES)::draw();
   endfunction
 
   function automatic logic [LINE_BYTES-1:0] random_bytes();
-    logic [BYTES_RANDOM_W-1:0] bits;
-    for (int i = 0; i < BYTES_RANDOM_W; i += 32) bits[i+:32] = $urandom;
-    return bits[LINE_BYTES-1:0];
+    return random_bits#(LINE_BYTES)::draw();
   endfunction
 
   function automatic line_data_t memory_line(line_addr_t line_addr);
@@ -539,7 +520,7 @@ module tb_lsu_l1;
       held_cycles++;
       if (held_cycles > HOLD_LIMIT) begin
         error($sformatf("access of entry %0d held at A3 for %0d cycles", access.entry, HOLD_LIMIT));
-        finish();
+        check.finish();
       end
     end
 
@@ -637,18 +618,17 @@ module tb_lsu_l1;
   endtask
 
   initial begin
-    automatic int seed = 1;
+    automatic int seed;
     automatic int cycles = CYCLES;
     automatic longint reset_at[$];
     automatic longint drain_start;
 
-    errors = 0;
     cycle = 0;
     draining = 1'b0;
     access_taken = 1'b0;
     held_cycles = 0;
-    if ($value$plusargs("seed=%d", seed)) $display("seed %0d", seed);
-    void'($urandom(seed));
+    seed = seed_random();
+    $display("seed %0d", seed);
     void'($value$plusargs("cycles=%d", cycles));
     model = new();
     for (int i = 0; i < RESETS; i++)
@@ -691,7 +671,7 @@ module tb_lsu_l1;
       if ((point == COV_FILL_ROOM_LOW) && (NUM_MSHRS <= FILL_ENTRIES)) continue;
       if (covered[c] == 0) error($sformatf("cover point %s never reached", point.name()));
     end
-    finish();
+    check.finish();
   end
 
 endmodule

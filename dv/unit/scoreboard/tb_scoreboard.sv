@@ -2,6 +2,7 @@
 
 module tb_scoreboard;
   import cws_pkg::*;
+  import cws_unit_tb_pkg::*;
 
   localparam int MAX_CYCLES = 200_000;
   localparam int RANDOM_CYCLES = 40_000;
@@ -63,7 +64,6 @@ module tb_scoreboard;
   bit     exp_head_blocked      [NUM_WARPS];
   bit     exp_second_blocked    [NUM_WARPS];
 
-  int     errors;
   longint cycle;
 
   // Coverage of interesting cycles
@@ -182,24 +182,25 @@ module tb_scoreboard;
     write_release = '0;
   endtask
 
+  unit_check check = new("tb_scoreboard");
+
+  function automatic void report(string text);
+    check.error(int'(cycle), text);
+  endfunction
+
   // Drive the inputs set by the caller, then compare every warp
   task automatic check_outputs();
     predict();
     #1;
     for (int w = 0; w < NUM_WARPS; w++) begin
       if (head_blocked[w] !== exp_head_blocked[w]) begin
-        errors++;
-        if (errors <= 20) begin
-          $display("[%0d] warp %0d head blocked %b, model %b", cycle, w, head_blocked[w],
-                   exp_head_blocked[w]);
-        end
+        report($sformatf(
+               "warp %0d head blocked %b, model %b", w, head_blocked[w], exp_head_blocked[w]));
       end
       if (second_blocked[w] !== exp_second_blocked[w]) begin
-        errors++;
-        if (errors <= 20) begin
-          $display("[%0d] warp %0d second blocked %b, model %b", cycle, w, second_blocked[w],
-                   exp_second_blocked[w]);
-        end
+        report($sformatf(
+               "warp %0d second blocked %b, model %b", w, second_blocked[w], exp_second_blocked[w]
+               ));
       end
     end
   endtask
@@ -207,8 +208,7 @@ module tb_scoreboard;
   // Hand-computed expectation in a directed case
   task automatic expect_blocked(string what, bit got, bit want);
     if (got !== want) begin
-      errors++;
-      $display("[%0d] %s: blocked %b, expected %b", cycle, what, got, want);
+      report($sformatf("%s: blocked %b, expected %b", what, got, want));
     end
   endtask
 
@@ -217,8 +217,7 @@ module tb_scoreboard;
     int idx[$];
     idx = read_tokens.find_first_index(t) with (t.warp == w && t.reg_num == r);
     if (idx.size() == 0) begin
-      errors++;
-      $display("[%0d] testbench: no read of warp %0d R%0d to release", cycle, w, r);
+      report($sformatf("testbench: no read of warp %0d R%0d to release", w, r));
       return;
     end
     read_tokens.delete(idx[0]);
@@ -229,8 +228,7 @@ module tb_scoreboard;
     int idx[$];
     idx = write_tokens.find_first_index(t) with (t.warp == w && t.reg_num == r);
     if (idx.size() == 0) begin
-      errors++;
-      $display("[%0d] testbench: no write of warp %0d R%0d to release", cycle, w, r);
+      report($sformatf("testbench: no write of warp %0d R%0d to release", w, r));
       return;
     end
     write_tokens.delete(idx[0]);
@@ -537,20 +535,12 @@ module tb_scoreboard;
     commit();
   endtask
 
-  // Watchdog
-  initial begin
-    repeat (MAX_CYCLES) @(posedge clk);
-    $display("FAIL: tb_scoreboard (watchdog after %0d cycles)", MAX_CYCLES);
-    $fatal(1);
-  end
+  always @(posedge clk) check.watchdog(int'(cycle), MAX_CYCLES);
 
   initial begin
     int seed;
-    seed = 1;
-    void'($value$plusargs("seed=%d", seed));
-    void'($urandom(seed));
-    errors = 0;
-    cycle  = 0;
+    seed  = seed_random();
+    cycle = 0;
 
     reset_all();
     @(negedge clk);
@@ -569,18 +559,10 @@ module tb_scoreboard;
     $display(
         "tb_scoreboard: %0d issues, %0d full blocks, %0d shared allocations, %0d repeated releases",
         seen_issue, seen_full_block, seen_shared_alloc, seen_multi_release);
-    if (seen_full_block == 0 || seen_shared_alloc == 0 || seen_multi_release == 0) begin
-      errors++;
-      $display("tb_scoreboard: random traffic missed a case");
-    end
-
-    if (errors == 0) begin
-      $display("PASS: tb_scoreboard");
-      $finish;
-    end else begin
-      $display("FAIL: tb_scoreboard (%0d errors)", errors);
-      $fatal(1);
-    end
+    check.require("head blocked by a full scoreboard", seen_full_block);
+    check.require("entry shared by two operands", seen_shared_alloc);
+    check.require("register released twice in a cycle", seen_multi_release);
+    check.finish();
   end
 
 endmodule
