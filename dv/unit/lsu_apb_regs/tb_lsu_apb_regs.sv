@@ -6,6 +6,7 @@ module tb_lsu_apb_regs;
   import cws_pkg::WARP_W;
   import cws_pkg::PC_W;
   import cws_lsu_pkg::*;
+  import cws_unit_tb_pkg::*;
 
   localparam int WIDTH = 8;
   localparam logic [WIDTH-1:0] TOP = '1;
@@ -13,7 +14,6 @@ module tb_lsu_apb_regs;
   localparam int NUM_EVENTS = 8;
   localparam int WATCHDOG_CYCLES = 200_000;
   localparam int RANDOM_ACCESSES = 6_000;
-  localparam int MAX_REPORTS = 20;
 
   // Clock and reset
   logic clk;
@@ -74,37 +74,35 @@ module tb_lsu_apb_regs;
   // A strobe in cycle t shows in reads from t + 1. A counter clear drops
   // the events of its own cycle, and an error in the cycle of the error
   // clear starts the new record.
-  logic [ WIDTH-1:0] m_count              [NUM_EVENTS];
-  bit                m_count_enable;
-  bit                m_l1_enable;
-  bit                m_err_valid;
-  logic [       2:0] m_err_cause;
-  logic [WARP_W-1:0] m_err_warp;
-  logic [LANE_W-1:0] m_err_lane;
-  logic [  PC_W-1:0] m_err_pc;
-  logic [ADDR_W-1:0] m_err_addr;
-  logic [ WIDTH-1:0] m_err_count;
-  bit                m_invalidate;
+  logic      [ WIDTH-1:0] m_count                        [NUM_EVENTS];
+  bit                     m_count_enable;
+  bit                     m_l1_enable;
+  bit                     m_err_valid;
+  logic      [       2:0] m_err_cause;
+  logic      [WARP_W-1:0] m_err_warp;
+  logic      [LANE_W-1:0] m_err_lane;
+  logic      [  PC_W-1:0] m_err_pc;
+  logic      [ADDR_W-1:0] m_err_addr;
+  logic      [ WIDTH-1:0] m_err_count;
+  bit                     m_invalidate;
 
   // Stimulus controls
-  int                event_percent;
-  int                error_percent;
-  bit                quiet;
+  int                     event_percent;
+  int                     error_percent;
+  bit                     quiet;
 
-  int                errors;
-  int                cycle;
-  int                reads_checked;
-  int                slverr_checked;
-  int                wraps_seen           [NUM_EVENTS];
-  int                saturated;
-  int                cover_error_on_clear;
-  int                cover_disabled_event;
+  int                     cycle;
+  int                     reads_checked;
+  int                     slverr_checked;
+  int                     wraps_seen                     [NUM_EVENTS];
+  int                     saturated;
+  int                     cover_error_on_clear;
+  int                     cover_disabled_event;
+
+  unit_check              check = new("tb_lsu_apb_regs");
 
   function automatic void report(string text);
-    errors++;
-    if (errors <= MAX_REPORTS) begin
-      $display("ERROR: cycle %0d: %s", cycle, text);
-    end
+    check.error(cycle, text);
   endfunction
 
   function automatic logic [APB_ADDR_W-1:0] counter_addr(int k);
@@ -279,15 +277,7 @@ module tb_lsu_apb_regs;
                             logic [3:0] strobes);
     logic [31:0] expected;
     bit          expect_error;
-    apb.psel = 1'b1;
-    apb.penable = 1'b0;
-    apb.pwrite = write;
-    apb.paddr = addr;
-    apb.pwdata = data;
-    apb.pstrb = strobes;
-    mid_cycle();
-    apb.penable = 1'b1;
-    #1;
+    apb.start(write, addr, data, strobes);
     expect_error = model_access(write, addr, strobes, expected);
     slverr_checked++;
     if (apb.pslverr !== expect_error) begin
@@ -309,9 +299,7 @@ module tb_lsu_apb_regs;
         report($sformatf("read of %03h gave %08h, expected %08h", addr, apb.prdata, expected));
       end
     end
-    mid_cycle();
-    apb.psel = 1'b0;
-    apb.penable = 1'b0;
+    apb.stop();
   endtask
 
   task automatic apb_read(logic [APB_ADDR_W-1:0] addr);
@@ -384,21 +372,11 @@ module tb_lsu_apb_regs;
     apb_read(LSU_ADDR_COUNTER_CTRL);
   endtask
 
-  task automatic require(string name, int count);
-    if (count == 0) begin
-      report($sformatf("scenario not reached: %s", name));
-    end
-  endtask
-
   // Test sequence
   initial begin
     int seed;
-    if (!$value$plusargs("seed=%d", seed)) begin
-      seed = 1;
-    end
-    void'($urandom(seed));
+    seed = seed_random();
 
-    errors = 0;
     cycle = 0;
     quiet = 1'b0;
     event_percent = 0;
@@ -428,21 +406,15 @@ module tb_lsu_apb_regs;
     wrap_phase();
 
     for (int k = 0; k < NUM_EVENTS; k++) begin
-      require($sformatf("counter %0d wrapping", k), wraps_seen[k]);
+      check.require($sformatf("counter %0d wrapping", k), wraps_seen[k]);
     end
-    require("error count at its top", saturated);
-    require("error arriving with its clear", cover_error_on_clear);
-    require("event while counting is off", cover_disabled_event);
+    check.require("error count at its top", saturated);
+    check.require("error arriving with its clear", cover_error_on_clear);
+    check.require("event while counting is off", cover_disabled_event);
 
     $display("tb_lsu_apb_regs: seed %0d, %0d cycles, %0d reads and %0d responses checked", seed,
              cycle, reads_checked, slverr_checked);
-    if (errors == 0) begin
-      $display("PASS: tb_lsu_apb_regs");
-      $finish;
-    end else begin
-      $display("FAIL: tb_lsu_apb_regs (%0d errors)", errors);
-      $fatal(1);
-    end
+    check.finish();
   end
 
 endmodule
