@@ -6,6 +6,7 @@ module tb_lsu_apb_regs;
   import cws_pkg::WARP_W;
   import cws_pkg::PC_W;
   import cws_lsu_pkg::*;
+  import cws_unit_tb_pkg::*;
 
   localparam int WIDTH = 8;
   localparam logic [WIDTH-1:0] TOP = '1;
@@ -13,7 +14,6 @@ module tb_lsu_apb_regs;
   localparam int NUM_EVENTS = 8;
   localparam int WATCHDOG_CYCLES = 200_000;
   localparam int RANDOM_ACCESSES = 6_000;
-  localparam int MAX_REPORTS = 20;
 
   // Clock and reset
   logic clk;
@@ -24,16 +24,9 @@ module tb_lsu_apb_regs;
     forever #5 clk = ~clk;
   end
 
+  cws_unit_apb apb (.i_clk(clk));
+
   // Unit under test
-  logic                  psel;
-  logic                  penable;
-  logic                  pwrite;
-  logic [APB_ADDR_W-1:0] paddr;
-  logic [APB_DATA_W-1:0] pwdata;
-  logic [           3:0] pstrb;
-  logic                  pready;
-  logic [APB_DATA_W-1:0] prdata;
-  logic                  pslverr;
   logic                  l1_enable;
   logic                  invalidate;
   logic [NUM_EVENTS-1:0] events;
@@ -49,16 +42,16 @@ module tb_lsu_apb_regs;
   ) u_dut (
       .i_clk                (clk),
       .i_rst_n              (rst_n),
-      .i_psel               (psel),
-      .i_penable            (penable),
-      .i_pwrite             (pwrite),
-      .i_paddr              (paddr),
-      .i_pwdata             (pwdata),
-      .i_pstrb              (pstrb),
+      .i_psel               (apb.psel),
+      .i_penable            (apb.penable),
+      .i_pwrite             (apb.pwrite),
+      .i_paddr              (apb.paddr),
+      .i_pwdata             (apb.pwdata),
+      .i_pstrb              (apb.pstrb),
       .i_pprot              (3'b000),
-      .o_pready             (pready),
-      .o_prdata             (prdata),
-      .o_pslverr            (pslverr),
+      .o_pready             (apb.pready),
+      .o_prdata             (apb.prdata),
+      .o_pslverr            (apb.pslverr),
       .o_l1_enable          (l1_enable),
       .o_invalidate         (invalidate),
       .i_event_uop          (events[0]),
@@ -81,37 +74,35 @@ module tb_lsu_apb_regs;
   // A strobe in cycle t shows in reads from t + 1. A counter clear drops
   // the events of its own cycle, and an error in the cycle of the error
   // clear starts the new record.
-  logic [ WIDTH-1:0] m_count              [NUM_EVENTS];
-  bit                m_count_enable;
-  bit                m_l1_enable;
-  bit                m_err_valid;
-  logic [       2:0] m_err_cause;
-  logic [WARP_W-1:0] m_err_warp;
-  logic [LANE_W-1:0] m_err_lane;
-  logic [  PC_W-1:0] m_err_pc;
-  logic [ADDR_W-1:0] m_err_addr;
-  logic [ WIDTH-1:0] m_err_count;
-  bit                m_invalidate;
+  logic      [ WIDTH-1:0] m_count                        [NUM_EVENTS];
+  bit                     m_count_enable;
+  bit                     m_l1_enable;
+  bit                     m_err_valid;
+  logic      [       2:0] m_err_cause;
+  logic      [WARP_W-1:0] m_err_warp;
+  logic      [LANE_W-1:0] m_err_lane;
+  logic      [  PC_W-1:0] m_err_pc;
+  logic      [ADDR_W-1:0] m_err_addr;
+  logic      [ WIDTH-1:0] m_err_count;
+  bit                     m_invalidate;
 
   // Stimulus controls
-  int                event_percent;
-  int                error_percent;
-  bit                quiet;
+  int                     event_percent;
+  int                     error_percent;
+  bit                     quiet;
 
-  int                errors;
-  int                cycle;
-  int                reads_checked;
-  int                slverr_checked;
-  int                wraps_seen           [NUM_EVENTS];
-  int                saturated;
-  int                cover_error_on_clear;
-  int                cover_disabled_event;
+  int                     cycle;
+  int                     reads_checked;
+  int                     slverr_checked;
+  int                     wraps_seen                     [NUM_EVENTS];
+  int                     saturated;
+  int                     cover_error_on_clear;
+  int                     cover_disabled_event;
+
+  unit_check              check = new("tb_lsu_apb_regs");
 
   function automatic void report(string text);
-    errors++;
-    if (errors <= MAX_REPORTS) begin
-      $display("ERROR: cycle %0d: %s", cycle, text);
-    end
+    check.error(cycle, text);
   endfunction
 
   function automatic logic [APB_ADDR_W-1:0] counter_addr(int k);
@@ -180,9 +171,10 @@ module tb_lsu_apb_regs;
     bit          err_clear;
     bit          counter_clear;
     logic [31:0] unused;
-    write_ok = psel && penable && pwrite && !model_access(1'b1, paddr, pstrb, unused);
-    err_clear = write_ok && (paddr == LSU_ADDR_ERR_STATUS) && pwdata[0];
-    counter_clear = write_ok && (paddr == LSU_ADDR_COUNTER_CTRL) && pwdata[1];
+    write_ok = apb.psel && apb.penable && apb.pwrite &&
+        !model_access(1'b1, apb.paddr, apb.pstrb, unused);
+    err_clear = write_ok && (apb.paddr == LSU_ADDR_ERR_STATUS) && apb.pwdata[0];
+    counter_clear = write_ok && (apb.paddr == LSU_ADDR_COUNTER_CTRL) && apb.pwdata[1];
     if (!rst_n) begin
       model_reset();
     end else begin
@@ -230,13 +222,13 @@ module tb_lsu_apb_regs;
         m_err_count = '0;
       end
 
-      if (write_ok && (paddr == LSU_ADDR_CONFIG)) begin
-        m_l1_enable = pwdata[0];
+      if (write_ok && (apb.paddr == LSU_ADDR_CONFIG)) begin
+        m_l1_enable = apb.pwdata[0];
       end
-      if (write_ok && (paddr == LSU_ADDR_COUNTER_CTRL)) begin
-        m_count_enable = pwdata[0];
+      if (write_ok && (apb.paddr == LSU_ADDR_COUNTER_CTRL)) begin
+        m_count_enable = apb.pwdata[0];
       end
-      m_invalidate = write_ok && (paddr == LSU_ADDR_INVALIDATE) && pwdata[0];
+      m_invalidate = write_ok && (apb.paddr == LSU_ADDR_INVALIDATE) && apb.pwdata[0];
     end
   end
 
@@ -261,7 +253,7 @@ module tb_lsu_apb_regs;
   always @(negedge clk) begin
     #2;
     if (rst_n) begin
-      if (pready !== 1'b1) begin
+      if (apb.pready !== 1'b1) begin
         report("PREADY low outside reset");
       end
       if (l1_enable !== m_l1_enable) begin
@@ -270,7 +262,7 @@ module tb_lsu_apb_regs;
       if (invalidate !== m_invalidate) begin
         report($sformatf("invalidate %b, expected %b", invalidate, m_invalidate));
       end
-    end else if (pready !== 1'b0) begin
+    end else if (apb.pready !== 1'b0) begin
       report("PREADY high in reset");
     end
   end
@@ -285,24 +277,16 @@ module tb_lsu_apb_regs;
                             logic [3:0] strobes);
     logic [31:0] expected;
     bit          expect_error;
-    psel = 1'b1;
-    penable = 1'b0;
-    pwrite = write;
-    paddr = addr;
-    pwdata = data;
-    pstrb = strobes;
-    mid_cycle();
-    penable = 1'b1;
-    #1;
+    apb.start(write, addr, data, strobes);
     expect_error = model_access(write, addr, strobes, expected);
     slverr_checked++;
-    if (pslverr !== expect_error) begin
+    if (apb.pslverr !== expect_error) begin
       report($sformatf(
              "%s of %03h strobes %b: PSLVERR %b, expected %b",
              write ? "write" : "read",
              addr,
              strobes,
-             pslverr,
+             apb.pslverr,
              expect_error
              ));
     end
@@ -311,13 +295,11 @@ module tb_lsu_apb_regs;
       if (expect_error) begin
         expected = '0;
       end
-      if (prdata !== expected) begin
-        report($sformatf("read of %03h gave %08h, expected %08h", addr, prdata, expected));
+      if (apb.prdata !== expected) begin
+        report($sformatf("read of %03h gave %08h, expected %08h", addr, apb.prdata, expected));
       end
     end
-    mid_cycle();
-    psel = 1'b0;
-    penable = 1'b0;
+    apb.stop();
   endtask
 
   task automatic apb_read(logic [APB_ADDR_W-1:0] addr);
@@ -390,31 +372,16 @@ module tb_lsu_apb_regs;
     apb_read(LSU_ADDR_COUNTER_CTRL);
   endtask
 
-  task automatic require(string name, int count);
-    if (count == 0) begin
-      report($sformatf("scenario not reached: %s", name));
-    end
-  endtask
-
   // Test sequence
   initial begin
     int seed;
-    if (!$value$plusargs("seed=%d", seed)) begin
-      seed = 1;
-    end
-    void'($urandom(seed));
+    seed = seed_random();
 
-    errors = 0;
     cycle = 0;
     quiet = 1'b0;
     event_percent = 0;
     error_percent = 0;
-    psel = 1'b0;
-    penable = 1'b0;
-    pwrite = 1'b0;
-    paddr = '0;
-    pwdata = '0;
-    pstrb = '0;
+    apb.idle();
     model_reset();
 
     rst_n = 1'b0;
@@ -439,21 +406,15 @@ module tb_lsu_apb_regs;
     wrap_phase();
 
     for (int k = 0; k < NUM_EVENTS; k++) begin
-      require($sformatf("counter %0d wrapping", k), wraps_seen[k]);
+      check.require($sformatf("counter %0d wrapping", k), wraps_seen[k]);
     end
-    require("error count at its top", saturated);
-    require("error arriving with its clear", cover_error_on_clear);
-    require("event while counting is off", cover_disabled_event);
+    check.require("error count at its top", saturated);
+    check.require("error arriving with its clear", cover_error_on_clear);
+    check.require("event while counting is off", cover_disabled_event);
 
     $display("tb_lsu_apb_regs: seed %0d, %0d cycles, %0d reads and %0d responses checked", seed,
              cycle, reads_checked, slverr_checked);
-    if (errors == 0) begin
-      $display("PASS: tb_lsu_apb_regs");
-      $finish;
-    end else begin
-      $display("FAIL: tb_lsu_apb_regs (%0d errors)", errors);
-      $fatal(1);
-    end
+    check.finish();
   end
 
 endmodule
