@@ -8,16 +8,12 @@ one warp micro-op per cycle and dispatches it with 32 lanes of operands to the
 ALU, FMA, SFU and LSU ports. The target is 400 MHz on ASAP7. The front end,
 the execution units and memory sit outside the block.
 
-The ID register reads `0x43575310`, release 1.0 of the issue stage. The
-release's layout, equivalence and gate-level runs have not been repeated on
-this tree yet (see Known issues).
-
-The repository also holds the first companion block, the load-store unit
-`cws_lsu`. It takes the issue stage's LSU port, coalesces global accesses
-into 128-byte line requests against a 32 KB four-way L1 with 16 MSHRs,
-serves shared memory from `NUM_LANES` banks with conflict replay, and returns
-one result per micro-op on the issue stage's LSU result port. It builds and
-runs alone from `rtl/cws_lsu.f`.
+This is release 1.0 of the issue stage, and its ID register reads
+`0x43575310`. The release holds both divergence builds, each with every
+feature below, the proofs, the tests and the layout at the layout size. Its
+synthesis, layout, equivalence and gate-level figures below were measured on
+the released RTL and constraints. The release misses one of its targets,
+the 10% setup margin of full-size synthesis (see Known issues).
 
 ```
    front end <-------------------------------------+ events
@@ -46,6 +42,46 @@ runs alone from `rtl/cws_lsu.f`.
    +------^-------+    ALU   FMA   SFU   LSU
           |             |     |     |     |
           +-------------+-----+-----+-----+ results
+```
+
+The repository also holds the first companion block, the load-store unit
+`cws_lsu`. It takes the issue stage's LSU port, coalesces global accesses
+into 128-byte line requests against a 32 KB four-way L1 with 16 MSHRs,
+serves shared memory from `NUM_LANES` banks with conflict replay, and returns
+one result per micro-op on the issue stage's LSU result port. It builds and
+runs alone from `rtl/cws_lsu.f`.
+
+```
+ issue stage LSU port                                      APB4
+        |                                                    |
+        v                                                    v
+ +--------------+  A0-A1   +-----------------+        +-------------+
+ | cws_lsu_agu  |--------->| pending micro-op|        | cws_lsu_    |
+ | accept, skid,|  header, | table (pmt)     |------->| apb_regs    |
+ | address add, |  faults  | lanes, errors,  |  error | config,     |
+ | checks       |          | completion FIFO |  event | counters    |
+ +------+-------+          +--------^----+---+        +-------------+
+        | A2                        |    |
+   +----+-------------+             |    +----> results to the issue stage
+   v                  v             | A5 lane extract
+ +-----------+  +-----------+       |
+ | coalesce  |  | shared    |-------+
+ | one line  |  | banks,    |       |
+ | a cycle   |  | conflict  |       |
+ +-----+-----+  | replay    |       |
+       | skid   +-----------+       |
+       v A3-A4                      |
+ +----------------------------+     |
+ | cws_lsu_l1: tags, p-LRU,   |-----+
+ | 16 MSHRs x 4 targets, fill |
+ | buffer, 4 data macros      |
+ +-------------+--------------+
+        misses |  ^ fills (write acknowledges go to the table)
+       stores  v  |
+ +----------------------------+
+ | cws_lsu_memq: request      |<---> memory side (line reads and writes)
+ | queue, response decode     |
+ +----------------------------+
 ```
 
 ## Features
@@ -91,8 +127,8 @@ targets and reports every failure before it stops:
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds and the load-store unit at the full, layout and proof sizes. Every waiver is in the `Makefile` with its reason. |
 | `make elab` | Synthesis reads both builds and the load-store unit at the full size, with and without the ASAP7 macros, and at the layout size, and refuses latches, combinational loops and undriven or multiply driven nets. |
-| `make test` | Builds the unit testbenches and the top-level testbench of each build once, with coverage counting, runs every test of `dv/tests/tests.txt` (stack build) and `dv/tests/tests_barrier.txt` (barrier build), runs a short subset again under the simulator. It then builds the load-store unit's standalone testbench at the full and proof sizes and the issue stage's testbench with the load-store unit on its LSU port (both builds), runs `dv/lsu/tests*.txt`, and prints `N passed, N failed` over everything. |
-| `make formal` | SymbiYosys proofs at the proof size, each by induction or to a stated depth. |
+| `make test` | `dv/run_tests.sh` builds every testbench once, with coverage counting, two builds at a time: the unit testbenches, the top-level testbench of each build, the load-store unit's standalone testbench at the full and proof sizes with the unit's proof checkers bound in, and the issue stage's testbench with the load-store unit on its LSU port (both builds). It runs every test of `dv/tests/tests.txt` (stack build), `dv/tests/tests_barrier.txt` (barrier build) and `dv/lsu/tests*.txt`, runs a short subset again under the simulator, and prints `N passed, N failed` over everything. |
+| `make formal` | SymbiYosys proofs of the issue stage and the load-store unit at the proof size, each by induction or to a stated depth, including the read-order proof. |
 | `make mutants` | Runs the planted one-line RTL faults of `mutants/mutants.tsv` (deliberate test bugs, applied to copies only) against their tests. |
 | `make coverage` | Line and branch coverage of each build's RTL from the data that `make test` leaves, with the exclusions of `coverage/exclusions*.txt`, and the test plan's cover points. It runs `make test` first when there is no data. |
 
@@ -103,16 +139,25 @@ missing file, a build error, or finding no test fails it. Build output goes to
 
 `make synth` synthesizes and times the full size. `make pnr` lays out the
 whole block at the layout size, `make equivalence` proves the synthesized
-netlists and the routed netlist of the last layout equal to the RTL, and `make gatesim` runs the netlist in the
-simulator. Each of them takes `DIVERGENCE=barrier` for the barrier build
-(the stack build is the default). `make proof-strength` runs the read-order
-proof against its planted bugs. These run outside CI. The tools, their versions and the step each one runs are
-listed in [tools/README.rst](tools/README.rst).
+netlists and the routed netlist of the last layout equal to the RTL, and
+`make gatesim` runs the netlist in the simulator. Each of them takes
+`DIVERGENCE=barrier` for the barrier build (the stack build is the default)
+and `BLOCK=lsu` for the load-store unit. `make proof-strength` runs the
+read-order proof and the load-store unit's MSHR and fill proofs against
+their planted bugs. These run outside CI. The tools, their versions and the
+step each one runs are listed in [tools/README.rst](tools/README.rst).
 
 The layout runs at 8 warps and 16 lanes from the same configuration as the
 full size, selected by the define `CWS_SIZE_LAYOUT`, and lays out each build
-whole from one configuration and one SDC. The formal proofs run at
-4 warps, 4 lanes, 2 banks and 2 collectors (`CWS_SIZE_PROOF`).
+whole from one configuration and one SDC. The load-store unit is laid out
+alone at 16 lanes and 16 shared banks, with its four L1 data arrays as
+`fakeram7_256x256` macros and its shared banks as 16 `fakeram7_256x32`
+macros, from `syn/lsu_config.mk` and its own SDC. Its netlist is
+synthesized for 2,150 ps, the period less its uncertainty and the 10%
+margin, and every report times it at 2,500 ps. The formal proofs run at
+4 warps, 4 lanes, 2 banks and 2 collectors, and the load-store unit's at
+4 lanes, 16-byte lines, 2 sets of 2 ways, 2 MSHRs of 2 targets and 2 table
+entries (`CWS_SIZE_PROOF`).
 
 `make model` checks the load-store unit's miss-handling protocol with two
 Murphi models (rumur), outside CI, as `model/README.rst` describes.
@@ -127,10 +172,11 @@ Murphi models (rumur), outside CI, as `model/README.rst` describes.
 | `dv/model/` | Transaction-level SIMT reference model |
 | `dv/unit/` | Unit testbenches, one folder each with its `files.f` |
 | `dv/tests/` | Test lists of the two builds, and `known_issues.txt` for failing tests that do not fail CI (none at present). The tests build their programs in the testbench, so no input files are kept |
+| `dv/gate/` | Netlist shells and reset checks for the gate-level runs |
 | `dv/lsu/` | Load-store unit reference model, memory-side model, standalone testbench, the attached build of the issue stage's testbench, and their test lists |
 | `model/` | Murphi models of the load-store unit's protocol and their findings |
 | `formal/` | Formal proofs at the proof size and their checkers for simulation |
-| `mutants/` | Mutant table, draw script, runner and waivers, and the read-order proof's planted bugs |
+| `mutants/` | Mutant table, draw script, runner and waivers, and the proofs' planted bugs |
 | `coverage/` | Coverage target, its exclusions and its report script |
 | `doc/` | Interface specification, architecture, design review and verification plan |
 | `syn/` | Constraints and layout configuration |
@@ -139,12 +185,8 @@ Murphi models (rumur), outside CI, as `model/README.rst` describes.
 
 ## Measured results
 
-Both builds were measured from the same tree. Where a row gives two figures,
-the first is the stack build and the second the barrier build. The synthesis,
-layout, equivalence and gate-level rows come from earlier runs and have not
-been repeated on this tree. The full-size synthesis row was measured on the
-issue stage's RTL with the outstanding limit at issue, and the layout,
-equivalence and gate-level rows on the tree before that change.
+Both builds were measured from the released tree. Where a row gives two
+figures, the first is the stack build and the second the barrier build.
 
 | Result | Target | Measured | Measured by |
 |---|---|---|---|
@@ -156,20 +198,21 @@ equivalence and gate-level rows on the tree before that change.
 | Issue rate, divergent code (a short if/else every few micro-ops, a loop with varying trip counts), 16 warps, 20,000 cycles | none | 0.990 and 0.642 | `make test` (`perf_divergent`) |
 | Barrier build, same kernel: cycles in which the divergence unit is busy, and in which a control micro-op of another warp waits for it | none | 76.4% and 76.1% | `make test` (`perf_divergent`) |
 | Line and branch coverage of the RTL, per build | 90% each | stack 99.6% of lines and 99.7% of branches, barrier 100.0% of both | `make coverage` |
-| Formal proofs at the proof size | all pass | 15 of 15 (11 by induction, 3 bounded, 1 cover) | `make formal` |
-| Mutants, of 48 (36 in the issue stage, 12 in the load-store unit's front units) | each caught or proved equivalent, at most two waived | 48 caught, none waived, in the runs of each row's test | `make mutants` |
-| Full-size synthesis, worst setup slack at 400 MHz, slow corner | at least 250 ps (10% of the period) | stack +92.9 ps with 425,232 cells, barrier +51.0 ps with 446,239 cells | `make synth` |
-| Layout at 8 warps and 16 lanes, whole block: routed nets, router DRC | all routed, 0 violations | stack 298,075 of 298,075 routed, barrier 320,102 of 320,102 routed, 0 violations in both | `make pnr` |
-| Layout setup slack, slow (WC) and fast (BC) corners | 0 or more | stack +461.5 ps and +983.7 ps, barrier +441.9 ps and +965.6 ps | `make pnr` |
-| Layout hold slack, slow (WC) and fast (BC) corners | 0 or more | stack +31.8 ps and +8.4 ps, barrier +42.0 ps and +7.7 ps | `make pnr` |
-| Synthesized netlists at the layout and full size, and the routed layout netlist, equal to the RTL | proved | all six proved (both builds, layout and full size and routed layout) | `make equivalence` |
-| Synthesized netlist runs a top-level test, and leaves reset from unknown state with every control output known | pass | both builds pass at the layout size | `make gatesim` |
+| Formal proofs at the proof size, issue stage and load-store unit | all pass | 28 of 28: 16 issue-stage proofs (13 by induction, 2 bounded, 1 cover) and 12 load-store unit proofs (4 by induction, 3 bounded, 5 covers) | `make formal` |
+| Read-order proof against its two planted bugs, and the load-store unit's MSHR and fill proofs against theirs | each bug fails its proof | all four caught: p01 and p02 fail `read_order.trace` (395 s and 876 s on a loaded machine), p03 and p04 fail `lsu_mshr.trace` and `lsu_fill.trace` | `make proof-strength` |
+| Mutants, of 62 (36 in the issue stage, 26 in the load-store unit) | each caught or proved equivalent, at most two waived | 62 caught, none waived, in the runs of each row's test | `make mutants` |
+| Full-size synthesis, worst setup slack at 400 MHz, slow corner | at least 250 ps (10% of the period) | stack +92.9 ps with 425,232 cells, barrier +51.0 ps with 446,239 cells (missed, see Known issues) | `make synth` |
+| Layout at 8 warps and 16 lanes, whole block: routed nets, router DRC | all routed, 0 violations | stack 297,919 of 297,919 routed, barrier 325,007 of 325,007 routed, 0 violations in both | `make pnr` |
+| Layout setup slack, slow (WC) and fast (BC) corners | 0 or more | stack +468.4 ps and +955.9 ps, barrier +248.3 ps and +984.4 ps | `make pnr` |
+| Layout hold slack, slow (WC) and fast (BC) corners | 0 or more | stack +42.4 ps and +9.0 ps, barrier +44.8 ps and +9.6 ps | `make pnr` |
+| Synthesized netlists at the layout and full size, and the routed layout netlist, equal to the RTL | proved | all six proved (both builds at the layout and full size, and both routed layouts) | `make equivalence` |
+| Synthesized netlist runs a top-level test, and leaves reset from unknown state with every control output known | pass | both builds pass at the layout size (`smoke`, and the reset check) | `make gatesim` |
 
 The layout constraints take a separate 20 ps hold uncertainty and model the
 neighbouring blocks' clock latency as 150 ps on every port, below the
-smallest insertion delay of either layout (212 ps for the stack build and
-226 ps for the barrier build, fast corner). The layout-size netlists have
-229,184 cells (stack build) and 246,941 cells (barrier build), macros
+smallest insertion delay of either layout (207.0 ps for the stack build and
+206.8 ps for the barrier build, fast corner). The layout-size netlists have
+229,184 cells (stack build) and 247,365 cells (barrier build), macros
 included.
 
 Load-store unit, standalone testbench at the full size (`tb_lsu`):
@@ -181,24 +224,57 @@ Load-store unit, standalone testbench at the full size (`tb_lsu`):
 | Global access touching `n` lines, shared access with a `k`-way conflict | `n` or `k` cycles in the split | `n` and `k` cycles for every `n` and `k` tried (2 to 32) | `make test` (`lsu_perf_split_lines`, `lsu_perf_split_conflicts`) |
 | Load hit, accept to result valid | at most 7 cycles | 7 cycles | `make test` (`lsu_perf_hit_latency`) |
 | Misses outstanding | 16 lines, merges of up to 4 micro-ops per line | 16 lines with 4 micro-ops on each | `make test` (`lsu_perf_misses_outstanding`) |
+| Line and branch coverage of the unit's RTL | 90% each | 100.0% of 709 lines and 234 branches, and all 74 cover points hit | `make coverage` |
+| Full-size synthesis, worst setup slack at 400 MHz, slow corner | at least 250 ps (10% of the period) | +98.5 ps with 386,907 cells, netlist built for 2,150 ps (missed, see Known issues) | `make synth BLOCK=lsu` |
+| Layout at 16 lanes and 16 shared banks: routed nets, router DRC | all routed, 0 violations | 246,559 of 246,559 routed, 0 violations | `make pnr BLOCK=lsu` |
+| Layout setup slack, WC and BC | 0 or more | +460.2 ps and +961.8 ps | `make pnr BLOCK=lsu` |
+| Layout hold slack, WC and BC | 0 or more | +53.1 ps and +12.8 ps | `make pnr BLOCK=lsu` |
+| Synthesized netlists at the layout and full size, and the routed layout netlist, equal to the RTL | proved | all three proved | `make equivalence BLOCK=lsu` |
+| Synthesized layout-size netlist runs `lsu_smoke`, and leaves reset from unknown state with every control output known | pass | pass | `make gatesim BLOCK=lsu` |
+
+The unit's layout-size netlist has 198,928 cells with 20 macros, on a die
+of 337.8 um square at 40% utilization, and its smallest clock insertion
+delay is 184.3 ps at the fast corner, above the 150 ps of neighbour latency
+in its constraints.
 
 ## Known issues
 
-- Release 1.0 of the issue stage is not complete. Full-size synthesis keeps
-  +92.9 ps (stack) and +51.0 ps (barrier) of setup slack, short of the
-  250 ps margin that the release asks for. Two attempts at pipelining the
-  long paths (writeback release fields, the scoreboard's pending reads, the
-  launch checks, the register decode) reached at best +70.0 ps and +53.2 ps
-  on the tree before the outstanding limit and were not taken in. The worst
-  remaining paths of those attempts run from the issue pick into the issue
-  counter and the scoreboard, and from the launch descriptor's size check. `make pnr`, `make equivalence`
-  and `make gatesim` have not been run on this tree.
-- The read-order proof (`read_order.bmc`) is bounded at depth 15 and covers
-  the operand path below the warp table, with two warps and registers R0 to
-  R6. The depth is short of the 22 cycles that a full write buffer with its
-  drain and an overtaken variable-latency result need, and the proof did not
-  close by induction. `make proof-strength` fails, because the proof misses
-  one of its two planted bugs (the scoreboard's pending-read check dropped).
+- Full-size synthesis of release 1.0 keeps +92.9 ps (stack) and +51.0 ps
+  (barrier) of setup slack, short of the 250 ps margin that the release
+  asks for. The worst paths run from the writeback head through the
+  scoreboard's hazard check and the issue pick into the stall counter
+  (stack), and from the writeback head into a register-file bank's write
+  data (barrier). Two attempts at pipelining the long paths (writeback
+  release fields, the scoreboard's pending reads, the launch checks, the
+  register decode) reached at best +70.0 ps and +53.2 ps and were not taken
+  in. The routed layouts meet setup at both corners.
+- The read-order proof covers the operand path below the warp table with two
+  warps and registers R0 to R6, and the data bit 0 of each lane only, which
+  is exact for the property but leaves launch, exit and faults to the tests.
+  Its planted bugs fail only in `read_order.trace`, a bounded run from reset
+  that `make proof-strength` runs, because a failed induction step gives no
+  trace. On the unchanged design that task does not finish within its
+  900 s limit, so `make formal` leaves it out. Under load, the p02 run of
+  `make proof-strength` can reach the same limit.
+- The load-store unit's full-size synthesis keeps +98.5 ps of setup slack,
+  short of the 250 ps margin. The worst path runs from A1's address add and
+  fault checks into the PMT's fault record. One attempt with a head register
+  in the port buffer and the range check beside the add reached +92.6 ps and
+  was not taken in.
+- The load-store unit's result proof shows that no second result and no
+  result without an accepted micro-op can occur, and that no micro-op leaves
+  the table without its result. That a result arrives at all is left to the
+  tests' watchdogs. The stall bound (9 cycles at the proof size, with the
+  memory side taking a request within 2 cycles and answering within 4) is
+  bounded at depth 22, not proved by induction, and holds at the full size
+  only as a simulation check. The proofs start from reset in the first cycle
+  only. In one draft of a proof harness the proof tool's reader gave a wrong
+  value for a struct field of an array element picked by a computed index.
+  The harnesses now index with constants, but the L1 reads its MSHR targets
+  that way, and whether the proofs see that read correctly was not checked.
+- Five of the load-store unit's mutants (m54, m55, m60, m61 and m66) are
+  caught only by the testbench's watchdog or an RTL assertion, not by a
+  port check of the reference model.
 - Synthesis at the layout size gives about 229,000 cells for the stack build
   and 247,000 for the barrier build, twice the architecture's estimate. The
   router still takes the whole block at that size, so the layout is not
@@ -229,21 +305,18 @@ Load-store unit, standalone testbench at the full size (`tb_lsu`):
   collectors and can fill all eight, as the specification allows. The
   outstanding limit holds a warp at issue only once 63 of its micro-ops of
   that unit are in the block.
-- Load-store unit: `lsu_reset_in_flight` fails. After a reset with misses in
-  flight the testbench expects one more memory read than the unit makes (38
-  against 37 at seed 1). Whether the test or the unit is wrong is not yet
-  settled. It is listed in `dv/tests/known_issues.txt`.
-- Load-store unit: no formal proofs, no `make synth`, `make pnr`,
-  `make equivalence` or `make gatesim` runs, and no line and branch coverage
-  in `make coverage` yet. Its counters `HITS`, `MISSES`, `MERGES`,
-  `MSHR_FULL` and `MEM_STALL` depend on timing, so the tests check only the
-  relations between them. Mutant rows are drawn only for the four front units
-  so far.
+- Load-store unit: its counters `HITS`, `MISSES`, `MERGES`, `MSHR_FULL` and
+  `MEM_STALL` depend on timing, so the tests check only the relations between
+  them. The merge counts of the cover points come from the `MERGES` register.
 - Load-store unit: the front units alone hold about 16,400 flops, above the
   12,000 that the architecture budgets for all pipeline and skid registers.
 - Load-store unit: the specification bounds how long `o_mem_resp_ready` can
   stay low only as finite, so the tests check it with a time-out.
-- Load-store unit attached to the issue stage: `divergent_loads_and_sfu`
-  fails in both builds, where the unit's assertion sees a micro-op withdrawn
-  from its request port before it was taken. It is listed in
-  `dv/tests/known_issues.txt`. The other attached tests pass.
+- Load-store unit: the eviction test reads pseudo-LRU as never replacing the
+  line used last, which the specification implies but does not state.
+- The proofs' checkers are bound into the load-store unit's standalone
+  testbench builds, not into the attached builds.
+- `make ci` took 52 minutes (3,144 s) on an eight-core machine, against an
+  aim of about half an hour. The tests take 40 minutes of it, most of that in
+  the two top-level testbench models, whose builds take about 16 minutes
+  each.
