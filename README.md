@@ -215,7 +215,8 @@ smallest insertion delay of either layout (207.0 ps for the stack build and
 229,184 cells (stack build) and 247,365 cells (barrier build), macros
 included.
 
-Load-store unit, standalone testbench at the full size (`tb_lsu`):
+Load-store unit. The rates come from its standalone testbench `tb_lsu` at the
+full size.
 
 | Result | Target | Measured | Measured by |
 |---|---|---|---|
