@@ -2281,3 +2281,552 @@ write acknowledge with an error keeps its place in the line's order, and the
 unit only records it. A response whose id has nothing outstanding is outside
 the memory side's contract. Each failing case of the models is a directed
 test of the unit's testbench, listed in ``model/findings.rst``.
+
+Matrix-multiply-accumulate unit
+-------------------------------
+
+The matrix-multiply-accumulate unit (``cws_mma``) sits on the issue stage's
+MMA port. Each micro-op brings three register rows, an A fragment, a B
+fragment and an accumulator slice C, and the unit returns one result row,
+the slice D of D = A x B + C, computed on 8-bit integers with 32-bit
+accumulation. A dot-product array half as wide as the row runs every
+micro-op in two passes, so the unit takes one micro-op every two cycles.
+Error status and counters sit behind the unit's own APB4 slave.
+
+The unit builds and runs without the issue stage. Everything in this section
+is seen at the ports of ``cws_mma``, with the types of ``cws_pkg`` and
+``cws_mma_pkg``, and the RTL is not needed to verify the unit.
+
+MMA clock, reset and sizes
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The unit has one clock ``i_clk`` and one synchronous active-low reset
+``i_rst_n``, both shared with the issue stage. The define that sizes the
+issue stage sizes the unit too, but the unit is defined only at 32 and 16
+lanes. Elaboration fails at any other ``NUM_LANES``, so the unit has no
+proof-size build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Full size
+     - Layout (``CWS_SIZE_LAYOUT``)
+   * - ``NUM_LANES`` (``L``)
+     - 32
+     - 16
+   * - ``WARP_W`` (warp number width)
+     - 4
+     - 3
+   * - ``MMA_QUADS`` (``G`` = ``L`` / 4, rows of A and columns of B)
+     - 8
+     - 4
+   * - ``MMA_SLICES`` (``S`` = ``L`` / 16, micro-ops per MMA)
+     - 2
+     - 1
+   * - ``MMA_K`` (products per element of D)
+     - 16
+     - 16
+
+The top parameter ``COUNTER_W`` (``MMA_COUNTER_W``, 32 by default) sets the
+width of the event counters and of ``ERR_COUNT``, which read zero-extended.
+
+MMA ports
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type or width
+     - Meaning
+   * - ``i_clk``
+     - in
+     - 1
+     - Clock
+   * - ``i_rst_n``
+     - in
+     - 1
+     - Synchronous active-low reset
+   * - ``i_req_valid``
+     - in
+     - 1
+     - A micro-op is offered
+   * - ``o_req_ready``
+     - out
+     - 1
+     - The unit takes the micro-op
+   * - ``i_req``
+     - in
+     - ``cws_pkg::disp_t``
+     - Dispatch header
+   * - ``i_req_operands``
+     - in
+     - ``cws_pkg::operands_t``
+     - Source 0 is A, source 1 is B and source 2 is C
+   * - ``o_result_valid``
+     - out
+     - 1
+     - A result is offered
+   * - ``i_result_ready``
+     - in
+     - 1
+     - The result is taken
+   * - ``o_result``
+     - out
+     - ``cws_pkg::vres_t``
+     - Result header
+   * - ``o_result_data``
+     - out
+     - ``cws_pkg::row_data_t``
+     - The D slice, lane ``l`` in row lane ``l``
+   * - ``o_error_valid``
+     - out
+     - 1
+     - An error event this cycle
+   * - ``o_error``
+     - out
+     - ``mma_error_t``
+     - The error event
+   * - ``i_psel``, ``i_penable``, ``i_pwrite``
+     - in
+     - 1
+     - APB4 control
+   * - ``i_paddr``
+     - in
+     - 12
+     - APB4 byte address
+   * - ``i_pwdata``
+     - in
+     - 32
+     - APB4 write data
+   * - ``i_pstrb``
+     - in
+     - 4
+     - APB4 write strobes
+   * - ``i_pprot``
+     - in
+     - 3
+     - APB4 protection, ignored
+   * - ``o_pready``
+     - out
+     - 1
+     - APB4 ready
+   * - ``o_prdata``
+     - out
+     - 32
+     - APB4 read data
+   * - ``o_pslverr``
+     - out
+     - 1
+     - APB4 error
+
+The request and result ports have the types of the issue stage's SFU and
+LSU ports and the same handshake rules as the load-store unit's. A transfer
+happens in a cycle in which valid and ready are both high. Once the unit
+raises ``o_result_valid`` it keeps the valid and the payload unchanged until
+the transfer or a reset, and the issue stage does the same on the request
+port. ``o_req_ready`` depends only on registered state and ``i_rst_n``. The
+error event has no ready and carries one event in every cycle in which
+``o_error_valid`` is high.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Use in the unit
+   * - ``i_req.warp``
+     - Returned in the result and in the error event
+   * - ``i_req.opcode``
+     - Operation, from the opcode encoding below
+   * - ``i_req.imm``
+     - Ignored
+   * - ``i_req.dst_en``, ``i_req.dst``
+     - Returned unchanged in the result
+   * - ``i_req.mask``
+     - Returned unchanged in the result. It selects nothing in the
+       arithmetic.
+   * - ``i_req.pc``
+     - Returned in the error event and ``ERR_PC``
+   * - ``i_req_operands[0]``, ``[1]``, ``[2]``
+     - A, B and C, every lane (see Operand layout)
+
+MMA opcodes
+~~~~~~~~~~~
+
+The opcode is the packed struct ``mma_op_t``. A micro-op computes one slice
+of D, and the other fields choose how the bytes are read and how the sum is
+returned.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [7:5]
+     - ``reserved``
+     - 0 in every known opcode
+   * - [4:3]
+     - ``slice``
+     - Slice ``s`` of D to compute, 0 to ``S`` - 1
+   * - [2]
+     - ``saturate``
+     - 0: the result is the low 32 bits of the sum (wrap). 1: the sum
+       clamped to the signed 32-bit range.
+   * - [1]
+     - ``b_signed``
+     - 1: the bytes of B are signed (-128 to 127). 0: unsigned (0 to 255).
+   * - [0]
+     - ``a_signed``
+     - The same for A
+
+Any opcode with ``reserved`` = 0 and ``slice`` below ``S`` is valid, so
+0x00 to 0x0F are the 16 valid opcodes at full size and 0x00 to 0x07 the 8
+valid ones at the layout size. Every other value is an error (see MMA
+errors).
+
+Operand layout
+~~~~~~~~~~~~~~
+
+One MMA of the warp multiplies a ``G`` x 16 matrix A by a 16 x ``G`` matrix
+B of 8-bit integers and adds a ``G`` x ``G`` matrix C of 32-bit integers.
+The lanes form ``G`` quads, and lane ``t`` = 4q + j is lane ``j`` (0 to 3)
+of quad ``q``. Byte ``i`` of a lane is bits [8i+7:8i]. C and D are split
+into ``S`` slices by column, one register row and one micro-op each.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operand
+     - Row
+     - Lane 4q + j holds
+   * - A
+     - ``src0``
+     - Byte ``i`` is A[q][4j + i]
+   * - B
+     - ``src1``
+     - Byte ``i`` is B[4j + i][q]
+   * - C, slice ``s``
+     - ``src2``
+     - C[q][S j + s], 32 bits
+   * - D, slice ``s``
+     - result
+     - D[q][S j + s], 32 bits
+
+So quad ``q`` holds row ``q`` of A and column ``q`` of B. Lane 4q + j of
+slice ``s`` computes column ``n`` = S j + s of row ``q``, which takes A
+from its own quad ``q`` and B from quad ``n``. The full size is the m8n8k16
+fragment layout, with the even columns of C and D in slice 0 and the odd
+columns in slice 1, and a whole MMA is two micro-ops. At the layout size one
+micro-op is the whole MMA.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lane of C and D
+     - Full size, slice 0
+     - Full size, slice 1
+     - Layout size
+   * - 4q + 0
+     - D[q][0], B from lanes 0 to 3
+     - D[q][1], B from lanes 4 to 7
+     - D[q][0], B from lanes 0 to 3
+   * - 4q + 1
+     - D[q][2], B from lanes 8 to 11
+     - D[q][3], B from lanes 12 to 15
+     - D[q][1], B from lanes 4 to 7
+   * - 4q + 2
+     - D[q][4], B from lanes 16 to 19
+     - D[q][5], B from lanes 20 to 23
+     - D[q][2], B from lanes 8 to 11
+   * - 4q + 3
+     - D[q][6], B from lanes 24 to 27
+     - D[q][7], B from lanes 28 to 31
+     - D[q][3], B from lanes 12 to 15
+
+Every lane takes A from lanes 4q to 4q + 3. ``q`` runs from 0 to 7 at full
+size and from 0 to 3 at the layout size.
+
+For example, lane 6 (q = 1, j = 2) of a slice 1 micro-op at full size
+returns
+
+  D[1][5] = A[1][0] B[0][5] + A[1][1] B[1][5] + ... + A[1][15] B[15][5] + C[1][5]
+
+where A[1][k] is byte k mod 4 of ``src0`` lane 4 + k div 4, B[k][5] is byte
+k mod 4 of ``src1`` lane 20 + k div 4, and C[1][5] is ``src2`` lane 6. With
+every byte of ``src0`` lanes 4 to 7 at 0x80, every byte of ``src1`` lanes 20
+to 23 at 0x7F and ``src2`` lane 6 at 0x7FFFFFFF, the sum is 2,147,223,551
+and lane 6 returns 0x7FFC07FF when A is signed (each product is -128 x
+127), wrapping or saturating alike. With A unsigned each product is 128 x
+127, the sum is 2,147,743,743, and lane 6 returns 0x8003F7FF with wrap and
+0x7FFFFFFF with saturate.
+
+Arithmetic
+~~~~~~~~~~
+
+Each byte is extended to 9 bits, with its sign when its operand is signed
+and with zero otherwise, and each of the 16 products is the exact product
+of two such values. The sum of the 16 products and C, with C read as a
+signed 32-bit integer, is exact. With ``saturate`` = 0 the result is its
+low 32 bits. With ``saturate`` = 1 it is the sum clamped to -2^31 to
+2^31 - 1, and a lane whose sum lies outside that range is clamped.
+
+The unit reads every lane of the three rows, whatever ``i_req.mask`` holds,
+and returns ``i_req.mask`` unchanged, so the issue stage writes only the
+active lanes. Every lane of ``o_result_data`` holds its element of D,
+inside the mask or not. The issue stage delivers whole register rows on
+this port, inactive lanes included, and a source that the micro-op does not
+read arrives as zeros, so an MMA dispatched with ``src2`` disabled adds a C
+of zero. The unit adds ``src2`` whatever it holds.
+
+MMA results
+~~~~~~~~~~~
+
+Every micro-op the unit takes returns exactly one result, whatever its
+opcode, mask or errors, and results are offered in the order in which the
+micro-ops were accepted. The header echoes the dispatch, as ``warp``,
+``dst_en``, ``dst`` and ``mask`` unchanged. A micro-op with ``dst_en`` = 0
+still computes and returns a completion with ``dst_en`` = 0. An empty mask
+changes nothing either.
+
+Each micro-op goes through the array in two passes on consecutive cycles,
+the first for lanes 0 to L/2 - 1 and the second for the rest. The unit
+holds at most two micro-ops that have not finished their second pass, and
+at most four that have started their first pass and whose results have not
+been taken. These rules give every cycle exactly, counting the accept cycle
+(``i_req_valid`` and ``o_req_ready`` both high) of a micro-op as its cycle
+``t``.
+
+* ``o_req_ready`` is high in cycle ``c``, outside reset, when fewer than two
+  micro-ops accepted before ``c`` have their second pass in ``c`` or later.
+* A micro-op starts (its first pass) in the earliest cycle ``p`` that is at
+  least ``t`` + 1 and at least two cycles after the start of the micro-op
+  accepted before it, and in which fewer than four micro-ops started before
+  ``p`` have results not taken before ``p``. Its second pass is ``p`` + 1.
+* Its result is offered from cycle ``p`` + 5, or from the cycle after the
+  previous result is taken if that is later.
+
+Every micro-op takes these two passes, including one with an error.
+
+MMA errors
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``mma_error_t`` field
+     - Width
+     - Meaning
+   * - ``warp``
+     - ``WARP_W``
+     - Warp of the micro-op
+   * - ``pc``
+     - 32
+     - pc of the micro-op
+   * - ``cause``
+     - 2
+     - Error cause (``mma_err_e``)
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Value
+     - Raised by
+   * - ``MMA_ERR_NONE``
+     - 0
+     - Never sent
+   * - ``MMA_ERR_OPCODE``
+     - 1
+     - An opcode with ``reserved`` not 0, whatever its slice
+   * - ``MMA_ERR_SLICE``
+     - 2
+     - An opcode with ``reserved`` = 0 and ``slice`` at or above ``S``
+
+A micro-op with an error returns a result row of zeros with the dispatched
+header, and it raises exactly one error event, in the cycle in which its
+result is taken. ``o_error_valid`` is then high for that one cycle, and
+``o_error`` holds the micro-op's warp, pc and cause. ``o_error`` has no
+meaning while ``o_error_valid`` is low. One result is taken per cycle at
+most, so events never meet. Saturation is not an error, and it is only
+counted in ``SATURATED``. The issue stage has no input for MMA errors, so
+the integrator decides what an error does to the warp.
+
+The error registers record events as in the load-store unit. An event in
+cycle ``E`` shows in the registers from cycle ``E`` + 1. If
+``ERR_STATUS.VALID`` is 0, the event becomes the first error, and
+``ERR_STATUS`` (cause, warp) and ``ERR_PC`` take it while ``ERR_COUNT``
+stays 0. Otherwise only ``ERR_COUNT`` rises by one, and it stays at all
+ones once there. Writing 1 to ``ERR_STATUS[0]`` clears all three registers
+to 0 from the cycle after the access phase, and an event in the cycle of
+that access phase becomes the first error of the new record.
+
+MMA APB4 registers
+~~~~~~~~~~~~~~~~~~
+
+The unit's APB4 slave has its own 12-bit address space and the conventions
+of the load-store unit's slave. It runs with zero wait states, ``o_pready``
+is 1 outside reset and 0 while ``i_rst_n`` is low, and ``PPROT`` is
+ignored. ``o_pslverr`` is raised, and the access has no effect, for an
+unmapped address, an address that is not word aligned, a write to a
+read-only register, and a write with ``PSTRB`` other than ``4'b1111``.
+Fields not listed read 0 and ignore writes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - [31:0] 0x43574D10
+   * - 0x010
+     - ``ERR_STATUS``
+     - RW1C
+     - [0] ``VALID``, a first error is held. [2:1] its cause, [11:8] its
+       warp. Writing 1 to [0] clears ``ERR_STATUS``, ``ERR_PC`` and
+       ``ERR_COUNT``.
+   * - 0x014
+     - ``ERR_PC``
+     - RO
+     - [31:0] pc of the first error
+   * - 0x01C
+     - ``ERR_COUNT``
+     - RO
+     - Errors after the first, saturating
+   * - 0x020
+     - ``COUNTER_CTRL``
+     - RW
+     - [0] ``ENABLE`` (reset value 1). [1] ``CLEAR``, write 1 to clear every
+       counter, reads 0.
+   * - 0x030
+     - ``UOPS``
+     - RO
+     - Micro-ops accepted
+   * - 0x034
+     - ``BUSY_CYCLES``
+     - RO
+     - Cycles in which the array runs a pass
+   * - 0x038
+     - ``RESULT_STALL``
+     - RO
+     - Cycles in which a result is offered and not taken
+   * - 0x03C
+     - ``SATURATED``
+     - RO
+     - Clamped lanes
+   * - 0x040
+     - ``ERRORS``
+     - RO
+     - Error events
+
+Every other offset, 0x004, 0x008, 0x018 and 0x024 to 0x02C included, is
+unmapped. The warp field of ``ERR_STATUS`` holds ``WARP_W`` bits,
+zero-extended. The counters from ``UOPS`` to ``ERRORS`` and ``ERR_COUNT``
+are ``COUNTER_W`` bits wide.
+
+While ``COUNTER_CTRL.ENABLE`` is 1 every counter counts the events below,
+and while it is 0 every counter holds. Writing 1 to ``COUNTER_CTRL[1]``
+clears every counter. A clear takes effect in the cycle of its access
+phase, so the counters read 0 from the next cycle and events in that cycle
+are not counted. A change of ``ENABLE`` takes effect from the cycle after
+the access phase. An event in cycle ``E`` shows in a read from cycle ``E``
++ 1. The counters wrap from all ones to 0. ``ERR_COUNT`` is not an event
+counter, and ``COUNTER_CTRL`` does not affect it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter
+     - Adds
+   * - ``UOPS``
+     - One for every micro-op accepted, in its accept cycle, whatever its
+       opcode, mask or errors
+   * - ``BUSY_CYCLES``
+     - One for every cycle in which a pass runs, so two for every micro-op,
+       in cycles ``p`` and ``p`` + 1
+   * - ``RESULT_STALL``
+     - One for every cycle in which ``o_result_valid`` is high and
+       ``i_result_ready`` is low
+   * - ``SATURATED``
+     - For a micro-op with ``saturate`` = 1 and no error, the number of
+       lanes inside the dispatched mask whose sum was clamped, in the cycle
+       in which its result is taken. Lanes outside the mask, wrapping
+       micro-ops and micro-ops with an error add nothing.
+   * - ``ERRORS``
+     - One for every error event, in its cycle
+
+MMA reset
+~~~~~~~~~
+
+The unit has one clock domain, shared with the issue stage, and one reset,
+which both must share. The unit is never reset alone, because the issue
+stage would wait for ever for the results that the reset drops.
+
+While ``i_rst_n`` is low, ``o_req_ready``, ``o_pready`` and
+``o_error_valid`` are low, and ``o_result_valid`` is low from the first
+clock edge in reset. The issue stage holds ``i_result_ready`` low during
+reset, so no transfer happens on any port, and nothing offered during reset
+is acted on. A reset can come in any cycle, in the middle of traffic
+included.
+
+A reset drops every micro-op and result in flight, and no result or error
+event is ever returned for a micro-op accepted before it.
+``COUNTER_CTRL.ENABLE`` returns to 1, and the error registers and counters
+to 0. In the first cycle after reset, ``o_req_ready`` and ``o_pready`` are
+high. A micro-op offered in that cycle is taken, and an APB access is
+accepted.
+
+MMA rates and latency
+~~~~~~~~~~~~~~~~~~~~~
+
+The figures below follow from the rules under MMA results. The tests
+measure them at full size with ``i_result_ready`` held high throughout. A
+micro-op accepted in cycle ``t`` finds the array idle when every micro-op
+accepted before it has its second pass in cycle ``t`` or earlier.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Target
+   * - Micro-ops offered back to back
+     - One micro-op every two cycles sustained, with a pass in the array in
+       every cycle, and one result every two cycles
+   * - A micro-op accepted in cycle ``t`` while the array is idle
+     - ``o_result_valid`` in cycle ``t`` + 6 at the latest
+   * - A micro-op accepted in cycle ``t`` in a back-to-back stream
+     - ``o_result_valid`` in cycle ``t`` + 7 at the latest
+
+In a stream the skid buffer holds the next micro-op while the array runs
+the current one, and each micro-op waits one cycle for the second pass of
+the one before it. For example, micro-ops offered from cycle 0 on are
+accepted in cycles 0, 1, 3, 5 and so on, start in cycles 1, 3, 5, 7, and
+offer their results in cycles 6, 8, 10, 12.
+
+MMA protocol decisions
+~~~~~~~~~~~~~~~~~~~~~~
+
+The unit holds no state shared between micro-ops except the error
+registers and the counters, so requests meet only there and at the ports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - Two micro-ops of one warp, or of two warps
+     - Results in acceptance order. A micro-op never reads the result of
+       another, because chained MMAs pass D to the next C through the
+       register file and the issue stage's scoreboard orders them.
+   * - An error event and an ``ERR_STATUS`` clear in one cycle
+     - The event becomes the first error of the new record.
+   * - A counter event and a counter clear in one cycle
+     - The event is not counted.
+   * - A micro-op offered in the first cycle after reset
+     - Taken.
