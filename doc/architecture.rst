@@ -810,3 +810,150 @@ LSU budgets
        each, and for conflict-free shared loads and 32-bit shared stores.
    * - Misses
      - 16 lines outstanding, with up to four micro-ops merged on each.
+
+Matrix-multiply-accumulate unit
+-------------------------------
+
+The matrix-multiply-accumulate unit (``cws_mma``) is the second companion
+block of the issue stage and plugs onto its MMA port. Each micro-op brings
+an A fragment, a B fragment and a C slice as three register rows and gets
+back one D slice. The array has ``L`` / 2 dot-product lanes of 16 products
+each, and we run every micro-op through it in two passes on back-to-back
+cycles, lanes 0 to ``L`` / 2 - 1 first and the upper half second. That is
+256 products per cycle at full size and 128 at the layout size. The unit
+has its own file list (``rtl/cws_mma.f``) with only the common package and
+its own units, so it is built and tested without the issue stage. What is
+seen at its ports is in the Matrix-multiply-accumulate unit section of the
+interface specification.
+
+MMA units
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Module
+     - Job
+   * - ``cws_mma_pkg``
+     - Sizes, the opcode record and its decode, error causes, the register
+       map, and the internal records passed between units.
+   * - ``cws_mma_accept``
+     - The request port and its two-entry skid buffer, with ready taken from
+       the buffer's registered fill level, and the opcode decode on the way
+       in.
+   * - ``cws_mma_seq``
+     - The pass sequencer. It runs the head of the skid buffer through the
+       array in two passes, gathers each dot-product lane's operands, sends
+       the pass and micro-op tags down the pipeline and keeps the result
+       credit count.
+   * - ``cws_mma_dot``
+     - One dot-product lane: 16 products of 9 x 9 bits, their compression,
+       the add of C and the wrap or clamp. It is instanced ``L`` / 2 times.
+   * - ``cws_mma_result``
+     - The join register that collects the two halves of a row, the
+       four-entry result FIFO whose head is the result port, and the error
+       event.
+   * - ``cws_mma_apb_regs``
+     - The APB4 registers: ID, error status and counters.
+   * - ``cws_mma``
+     - Wiring.
+
+MMA pipeline
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Stage
+     - Work
+   * - M0
+     - Accept into the skid buffer when it holds fewer than two micro-ops.
+       The opcode is decoded into its fields and an error cause.
+   * - M1
+     - Pass 0 in one cycle, pass 1 in the next, both read from the head of
+       the skid buffer. Operand gather, the 16 products of each lane and
+       their reduction to four partial sums.
+   * - M2
+     - The four partial sums and C are added into an exact 33-bit sum.
+   * - M3
+     - Wrap or clamp, and the half row with its clamp flags is written into
+       the join register. An error micro-op writes zeros.
+   * - M4
+     - The whole row enters the result FIFO with its header and its count of
+       clamped lanes. The FIFO head is the result port.
+
+A micro-op accepted into an idle unit in cycle ``t`` runs its passes in
+``t`` + 1 and ``t`` + 2, its second half reaches the join register at the
+end of ``t`` + 4, the row enters the FIFO in ``t`` + 5 and it is offered in
+``t`` + 6. The skid buffer keeps the micro-op as its head until the second
+pass has read it, so the operands are never copied into a pipeline
+register.
+
+Operand gather
+~~~~~~~~~~~~~~
+
+The gather is fixed wiring plus two small multiplexers. Dot-product lane
+``d`` computes output lane ``d`` in pass 0 and ``d + L/2`` in pass 1. Both
+lanes have the same ``j`` = ``d`` mod 4, because ``L`` / 2 is a multiple of
+four, and they lie in quads ``q`` and ``q + G/2``. The lane therefore takes
+its A row (the 16 bytes of its own quad) and its C word through a two-way
+multiplexer on the pass. Its B column comes from quad ``S j + s``, which
+depends only on the slice, so at full size it is a two-way multiplexer on
+the head's slice field and at the layout size it is plain wiring. Every
+select comes from a flop (the pass bit and the head's decoded slice), so M1
+starts with the select already settled and spends its time on the
+products.
+
+Pass sequencer and result credits
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The sequencer has one state bit, set while the second pass is due. When it
+is clear and the skid buffer has a head, the head enters M1 as pass 0 if a
+result credit is free, and the bit is set. In the next cycle pass 1 runs
+unconditionally, the head is popped and the bit clears, so the next head
+can start its pass 0 right behind it. The array never idles between two
+micro-ops while the result port keeps up.
+
+The credit count is the number of micro-ops in M1 to M4 plus the entries of
+the result FIFO. A micro-op takes its credit when it enters M1, tested
+against the registered count, and the credit returns in the cycle after its
+result is taken. Since every micro-op that holds a credit has a FIFO entry
+waiting for it, nothing after M1 ever waits, and the only place a micro-op
+waits is the skid buffer. A full skid buffer then holds the request port's
+ready low.
+
+The loop from a credit taken at M1 entry to the cycle in which it can be
+used again is six cycles (M1 to M4, the FIFO head, and the count update).
+At one micro-op every two cycles that is three credits in use, so the
+four-entry FIFO keeps one entry of slack. Taking the credit at accept
+instead would add the two cycles spent in the skid buffer and use all four
+entries, and any further register in the loop would cut the rate.
+
+MMA flops and timing
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Budget
+   * - Clock
+     - 2.5 ns, with 250 ps of setup margin at full size. M1 holds the
+       gather multiplexers, the 9 x 9 products and the first additions, M2
+       the remaining additions and the add of C, M3 the clamp and the join
+       write, M4 the FIFO write.
+   * - Array
+     - 256 products per cycle at full size and 128 at the layout size.
+   * - Flops at full size
+     - About 15 k. Skid buffer 2 x 3 x ``L`` x 32 bits (6 k) with its
+       headers, pipeline registers about 4 k, join register ``L`` x 32
+       bits (1 k) and result FIFO 4 x ``L`` x 32 bits (4 k) with headers.
+   * - Macros
+     - None.
+   * - Issue stage banks
+     - An MMA pair reads four registers (A and B once, with reuse, and two
+       C slices) and writes two. At 0.45 micro-ops per cycle that is 1.35
+       of 4 bank cycles.

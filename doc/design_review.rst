@@ -374,3 +374,81 @@ numbered apart from the issue stage's.
        at A3 installs nothing.
      - ``make model`` (pipeline model), and the invalidate sweep around a
        fill of the unit's testbench
+
+Matrix-multiply-accumulate unit
+-------------------------------
+
+Reviewers who had no part in the matrix-multiply-accumulate unit's
+architecture worked cases through it, and through the changes it brings to
+the issue stage, before its design started. The architecture was fixed as
+the table says. The rows are numbered apart from the others.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 32 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - X1
+     - An MMA without C adds a stale row. A warp's FMA sets reuse on its
+       third source, and its next micro-op, an MMA with ``src2`` disabled,
+       lands in the same collector, whose third slot still holds that row.
+       Unless the disabled source is forced to zero, D gets the old row
+       added.
+     - high
+     - Every port gets a disabled source as zeros, as the issue stage's
+       interface specification states, also from a collector whose slot
+       holds a reused row. The MMA architecture now says so.
+     - ``mma_x1_stale_src2`` in the issue stage's testbench, both builds:
+       an FMA with reuse on every source and then an MMA of the same warp
+       with ``src2`` disabled, checked against the model, and the same after
+       an SFU and an LSU micro-op with reuse
+   * - X2
+     - The mixed target could not be met. Reading "MMA pairs and ALU
+       micro-ops in equal numbers" as one ALU micro-op per pair makes two
+       thirds of the work MMA, and at 0.5 MMA micro-ops per cycle the total
+       cannot pass 0.75, below the 0.85 asked for.
+     - medium
+     - The mix is one MMA pair for every two ALU micro-ops. It needs 0.425
+       MMA micro-ops per cycle, 2.55 of 4 bank cycles and 0.85 register
+       writes per cycle.
+     - ``perf_mma_alu_mix`` in the attached builds of the issue stage's
+       testbench
+   * - X3
+     - The latency figure failed in a stream, and the result credit loop had
+       no slack. A micro-op accepted while the array runs the previous one
+       waits a cycle, so a stream sees 7 cycles. Taking the FIFO slot at
+       accept made the loop 8 cycles, which uses all four entries at one
+       micro-op every two cycles, and one more register would drop the rate
+       to 0.44.
+     - low
+     - The latency is stated as 6 cycles from an idle array and 7 in a
+       stream. The FIFO slot is taken at entry to M1, the skid buffer's
+       ready comes from its fill level only, and the loop is six cycles with
+       one entry of slack.
+     - ``mma_perf_rate`` and ``mma_perf_latency`` in the unit's testbench,
+       and the unit's assertion that M1 to M4 never stall
+   * - X4
+     - The architecture leaned on an outstanding limit and a result
+       ``dst_en`` that the issue stage's architecture did not describe.
+     - low
+     - Both exist in the issue stage as built (its interface specification,
+       execution ports). The MMA architecture now names them as the
+       mechanisms the MMA port shares, with MMA micro-ops counted toward the
+       limit and toward the drain at exit.
+     - ``mma_no_dst`` and ``mma_outstanding_limit`` in the issue stage's
+       testbench
+   * - X5
+     - A cap per port does not keep collectors for the ALU and FMA. With
+       the SFU and LSU readies both low, four SFU and four LSU micro-ops
+       take all eight collectors.
+     - low
+     - A second cap: the variable-latency micro-ops together hold at most
+       ``NUM_COLLECTORS`` - 2 collectors (6 of 8, and 1 of 2 at the proof
+       size).
+     - ``var_ports_stalled_caps`` in the issue stage's testbench, both
+       builds, with the SFU and LSU readies low for a long time while other
+       warps run ALU work, and the issue stage's assertion on both caps
