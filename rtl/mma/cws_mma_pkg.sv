@@ -74,5 +74,46 @@ package cws_mma_pkg;
   localparam logic [APB_DATA_W-1:0] MMA_BLOCK_ID = 32'h4357_4D10;
 
   // Internal records
+  import cws_pkg::REG_W;
+  import cws_pkg::DATA_W;
+
+  // A quad's four lanes hold one row of A or one column of B as 16 bytes,
+  // byte k in bits 8k+7:8k, so a vector is four lanes read as one word.
+  localparam int MMA_BYTE_W = 8;
+  localparam int MMA_QUAD_LANES = 4;
+  localparam int MMA_GROUPS = 4;
+  localparam int MMA_GROUP_K = MMA_K / MMA_GROUPS;
+  localparam int MMA_PRODUCT_W = 18;
+  localparam int MMA_PARTIAL_W = 20;
+  localparam int MMA_SUM_W = DATA_W + 1;
+  localparam int MMA_SAT_COUNT_W = $clog2(NUM_LANES + 1);
+  localparam int MMA_FIFO_COUNT_W = $clog2(MMA_FIFO_ENTRIES + 1);
+
+  typedef logic [MMA_K-1:0][MMA_BYTE_W-1:0] mma_vector_t;
+
+  // Decoded micro-op, from the accept stage to the result FIFO
+  typedef struct packed {
+    logic [WARP_W-1:0]      warp;
+    logic                   dst_en;
+    logic [REG_W-1:0]       dst;
+    logic [NUM_LANES-1:0]   mask;
+    logic [PC_W-1:0]        pc;
+    logic [MMA_SLICE_W-1:0] slice;
+    logic                   saturate;
+    logic                   b_signed;
+    logic                   a_signed;
+    logic [1:0]             cause;
+  } mma_uop_t;
+
+  // Result FIFO entry without its data row
+  typedef struct packed {
+    logic [WARP_W-1:0]          warp;
+    logic                       dst_en;
+    logic [REG_W-1:0]           dst;
+    logic [NUM_LANES-1:0]       mask;
+    logic [PC_W-1:0]            pc;
+    logic [1:0]                 cause;
+    logic [MMA_SAT_COUNT_W-1:0] saturated;
+  } mma_result_t;
 
 endpackage
