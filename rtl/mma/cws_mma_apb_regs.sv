@@ -1,0 +1,280 @@
+// Matrix-multiply-accumulate unit APB4 registers
+//
+// Accesses complete in their access phase with no wait states, as in the
+// load-store unit's register block. We hold the first error with a
+// saturating count of the rest and count the unit's events. COUNTER_W sets
+// the width of the event counters and of the error count, which read
+// zero-extended.
+
+module cws_mma_apb_regs
+  import cws_pkg::APB_ADDR_W;
+  import cws_pkg::APB_DATA_W;
+  import cws_pkg::WARP_W;
+  import cws_pkg::PC_W;
+  import cws_mma_pkg::*;
+#(
+    parameter int COUNTER_W = MMA_COUNTER_W
+) (
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
+    // APB4
+    input  logic                             i_psel,
+    input  logic                             i_penable,
+    input  logic                             i_pwrite,
+    input  logic       [     APB_ADDR_W-1:0] i_paddr,
+    input  logic       [     APB_DATA_W-1:0] i_pwdata,
+    input  logic       [                3:0] i_pstrb,
+    input  logic       [                2:0] i_pprot,
+    output logic                             o_pready,
+    output logic       [     APB_DATA_W-1:0] o_prdata,
+    output logic                             o_pslverr,
+    // Events
+    input  logic                             i_event_uop,
+    input  logic                             i_event_busy,
+    input  logic                             i_event_result_stall,
+    input  logic       [MMA_SAT_COUNT_W-1:0] i_event_saturated,
+    // Error event
+    input  logic                             i_error_valid,
+    input  mma_error_t                       i_error
+);
+
+  // Counters in address order from UOPS
+  localparam int NUM_COUNTERS = 5;
+  localparam int CNT_UOPS = 0;
+  localparam int CNT_BUSY_CYCLES = 1;
+  localparam int CNT_RESULT_STALL = 2;
+  localparam int CNT_SATURATED = 3;
+  localparam int CNT_ERRORS = 4;
+  localparam int CHARGE_W = MMA_SAT_COUNT_W;
+
+  // Register fields
+  localparam int ERR_VALID_BIT = 0;
+  localparam int ERR_CAUSE_LSB = 1;
+  localparam int ERR_CAUSE_W = 2;
+  localparam int ERR_WARP_LSB = 8;
+  localparam int COUNTER_ENABLE_BIT = 0;
+  localparam int COUNTER_CLEAR_BIT = 1;
+  localparam logic [3:0] STRB_FULL = 4'b1111;
+
+  if ((COUNTER_W < 1) || (COUNTER_W > APB_DATA_W)) begin : g_counter_check
+    $error("cws_mma_apb_regs: COUNTER_W is %0d, it must be 1 to %0d", COUNTER_W, APB_DATA_W);
+  end
+
+  // Access phase decode
+  logic                                   access;
+  logic                                   mapped;
+  logic                                   read_only;
+  logic                                   access_error;
+  logic                                   write_ok;
+  logic [  APB_DATA_W-1:0]                read_data;
+  logic                                   sel_err_status;
+  logic                                   sel_counter_ctrl;
+
+  // Configuration
+  logic                                   counter_enable_r;
+
+  // First error
+  logic                                   err_valid_r;
+  logic [ ERR_CAUSE_W-1:0]                err_cause_r;
+  logic [      WARP_W-1:0]                err_warp_r;
+  logic [        PC_W-1:0]                err_pc_r;
+  logic [   COUNTER_W-1:0]                err_count_r;
+  logic                                   err_clear;
+  logic [  APB_DATA_W-1:0]                err_status_value;
+
+  // Event counters
+  logic [NUM_COUNTERS-1:0][ CHARGE_W-1:0] events;
+  logic [NUM_COUNTERS-1:0][ CHARGE_W-1:0] charge_r;
+  logic [NUM_COUNTERS-1:0][COUNTER_W-1:0] count_r;
+  logic [NUM_COUNTERS-1:0][COUNTER_W-1:0] count_value;
+  logic                                   counter_clear;
+
+  // PPROT has no meaning for this block
+  logic                                   unused_pprot;
+  assign unused_pprot = ^i_pprot;
+
+  assign access = i_rst_n && i_psel && i_penable;
+  assign o_pready = i_rst_n;
+
+  // Read values
+  always_comb begin
+    err_status_value = '0;
+    err_status_value[ERR_VALID_BIT] = err_valid_r;
+    err_status_value[ERR_CAUSE_LSB+:ERR_CAUSE_W] = err_cause_r;
+    err_status_value[ERR_WARP_LSB+:WARP_W] = err_warp_r;
+  end
+
+  // Counts with the charge still pending, wrapping at the counter width
+  always_comb begin
+    for (int k = 0; k < NUM_COUNTERS; k++) begin
+      count_value[k] = count_r[k] + COUNTER_W'(charge_r[k]);
+    end
+  end
+
+  // Address decode
+  always_comb begin
+    mapped = 1'b1;
+    read_only = 1'b0;
+    read_data = '0;
+    sel_err_status = 1'b0;
+    sel_counter_ctrl = 1'b0;
+
+    case (i_paddr)
+      MMA_ADDR_ID: begin
+        read_only = 1'b1;
+        read_data = MMA_BLOCK_ID;
+      end
+      MMA_ADDR_ERR_STATUS: begin
+        sel_err_status = 1'b1;
+        read_data = err_status_value;
+      end
+      MMA_ADDR_ERR_PC: begin
+        read_only = 1'b1;
+        read_data = APB_DATA_W'(err_pc_r);
+      end
+      MMA_ADDR_ERR_COUNT: begin
+        read_only = 1'b1;
+        read_data = APB_DATA_W'(err_count_r);
+      end
+      MMA_ADDR_COUNTER_CTRL: begin
+        sel_counter_ctrl = 1'b1;
+        read_data[COUNTER_ENABLE_BIT] = counter_enable_r;
+      end
+      default: begin
+        mapped = 1'b0;
+      end
+    endcase
+
+    for (int k = 0; k < NUM_COUNTERS; k++) begin
+      if (i_paddr == (MMA_ADDR_UOPS + APB_ADDR_W'(4 * k))) begin
+        mapped = 1'b1;
+        read_only = 1'b1;
+        read_data = APB_DATA_W'(count_value[k]);
+      end
+    end
+  end
+
+  // Error response
+  // Every mapped offset is word aligned, so an unaligned address also
+  // misses the map. A faulted write has no effect.
+  assign access_error = !mapped || (i_paddr[1:0] != 2'b00)
+      || (i_pwrite && (read_only || (i_pstrb != STRB_FULL)));
+  assign write_ok = access && i_pwrite && !access_error;
+
+  assign o_pslverr = access && access_error;
+  assign o_prdata = (access && !i_pwrite && !access_error) ? read_data : '0;
+
+  assign err_clear = write_ok && sel_err_status && i_pwdata[ERR_VALID_BIT];
+  assign counter_clear = write_ok && sel_counter_ctrl && i_pwdata[COUNTER_CLEAR_BIT];
+
+  // Counter enable
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      counter_enable_r <= 1'b1;
+    end else if (write_ok && sel_counter_ctrl) begin
+      counter_enable_r <= i_pwdata[COUNTER_ENABLE_BIT];
+    end
+  end
+
+  // First error and count
+  // An error that arrives with the clear is the first of the new record.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_valid_r <= 1'b0;
+      err_cause_r <= MMA_ERR_NONE;
+      err_warp_r  <= '0;
+      err_pc_r    <= '0;
+      err_count_r <= '0;
+    end else if (i_error_valid && (err_clear || !err_valid_r)) begin
+      err_valid_r <= 1'b1;
+      err_cause_r <= i_error.cause;
+      err_warp_r  <= i_error.warp;
+      err_pc_r    <= i_error.pc;
+      err_count_r <= '0;
+    end else if (i_error_valid) begin
+      if (err_count_r != '1) begin
+        err_count_r <= err_count_r + 1'b1;
+      end
+    end else if (err_clear) begin
+      err_valid_r <= 1'b0;
+      err_cause_r <= MMA_ERR_NONE;
+      err_warp_r  <= '0;
+      err_pc_r    <= '0;
+      err_count_r <= '0;
+    end
+  end
+
+  // Event counters
+  // Every event is registered as a charge and added one cycle later, which
+  // keeps the result port's ready off the counter adders. A read adds the
+  // charge still pending, so every value is exact, and a clear drops it.
+  always_comb begin
+    events = '0;
+    events[CNT_UOPS] = CHARGE_W'(i_event_uop);
+    events[CNT_BUSY_CYCLES] = CHARGE_W'(i_event_busy);
+    events[CNT_RESULT_STALL] = CHARGE_W'(i_event_result_stall);
+    events[CNT_SATURATED] = i_event_saturated;
+    events[CNT_ERRORS] = CHARGE_W'(i_error_valid);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || counter_clear) begin
+      charge_r <= '0;
+      count_r  <= '0;
+    end else begin
+      charge_r <= counter_enable_r ? events : '0;
+      for (int k = 0; k < NUM_COUNTERS; k++) begin
+        count_r[k] <= count_value[k];
+      end
+    end
+  end
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_pready_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_pready)
+  else $error("cws_mma_apb_regs: PREADY high in reset");
+
+  a_setup_before_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_psel && i_penable) |-> $past(
+      i_psel && !i_penable
+  ))
+  else $error("cws_mma_apb_regs: PENABLE without a setup phase");
+
+  a_setup_then_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_psel && !i_penable) |=> (i_psel && i_penable))
+  else $error("cws_mma_apb_regs: setup phase not followed by an access phase");
+
+  a_stable_in_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_psel && i_penable) |-> ($stable(
+      i_paddr
+  ) && $stable(
+      i_pwrite
+  ) && (!i_pwrite || ($stable(
+      i_pwdata
+  ) && $stable(
+      i_pstrb
+  )))))
+  else $error("cws_mma_apb_regs: address or data changed between setup and access");
+
+  a_slverr_in_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> access)
+  else $error("cws_mma_apb_regs: PSLVERR outside an access phase");
+
+  a_saturated_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_event_saturated <= CHARGE_W'(cws_pkg::NUM_LANES))
+  else $error("cws_mma_apb_regs: %0d lanes clamped", i_event_saturated);
+
+  a_error_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      err_valid_r == (err_cause_r != MMA_ERR_NONE))
+  else $error("cws_mma_apb_regs: error valid bit and cause disagree");
+
+  a_count_needs_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (err_count_r != '0) |-> err_valid_r)
+  else $error("cws_mma_apb_regs: error count without a first error");
+`endif
+
+endmodule
