@@ -22,18 +22,30 @@ LABEL_layout_macros := layout size with the ASAP7 macros
 LINT_SIZES := full layout proof
 ELAB_SIZES := full full_macros layout_macros
 
-# The two divergence builds of the issue stage, and the load-store unit,
-# which builds alone. slang takes an enum parameter only by its name.
+# The matrix-multiply-accumulate unit is defined at 32 and 16 lanes only,
+# and it has no macros, so it is checked at those two sizes alone.
+LINT_SIZES_mma := full layout
+ELAB_SIZES_mma := full layout
+lint_sizes = $(or $(LINT_SIZES_$(1)),$(LINT_SIZES))
+elab_sizes = $(or $(ELAB_SIZES_$(1)),$(ELAB_SIZES))
+
+# The two divergence builds of the issue stage, and the load-store and
+# matrix-multiply-accumulate units, which build alone. slang takes an enum
+# parameter only by its name.
 DIV_BUILDS := stack barrier
-BUILDS := $(DIV_BUILDS) lsu
+BUILDS := $(DIV_BUILDS) lsu mma
 FILES_stack := rtl/cws_stack.f
 FILES_barrier := rtl/cws_barrier.f
 FILES_lsu := rtl/cws_lsu.f
+FILES_mma := rtl/cws_mma.f
 TOP_stack := $(TOP)
 TOP_barrier := $(TOP)
 TOP_lsu := cws_lsu
+TOP_mma := cws_mma
 PARAM_lsu :=
 PARAM_SLANG_lsu :=
+PARAM_mma :=
+PARAM_SLANG_mma :=
 PARAM_stack :=
 PARAM_barrier := -GDIVERGENCE=1
 PARAM_SLANG_stack :=
@@ -46,6 +58,10 @@ define VERILATOR_WAIVERS
 // The package serves both builds and every size, so each build leaves some of its constants unused.
 lint_off -rule UNUSEDPARAM -file "*rtl/cws_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/lsu/cws_lsu_pkg.sv"
+// The unit reads its counters as offsets from the first counter's address, so the other counter addresses go unused.
+lint_off -rule UNUSEDPARAM -file "*rtl/mma/cws_mma_pkg.sv"
+// The opcode decode function reads only the reserved and slice fields of the opcode record.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mma/cws_mma_pkg.sv" -match "*function variable*'op'*"
 endef
 export VERILATOR_WAIVERS
 WAIVER_FILE := $(BUILD)/lint/waivers.vlt
@@ -98,7 +114,7 @@ lint:
 	@mkdir -p $(BUILD)/lint
 	@printf '%s\n' "$$VERILATOR_WAIVERS" >$(WAIVER_FILE)
 	@status=0; \
-	$(foreach build,$(BUILDS),$(foreach size,$(LINT_SIZES), \
+	$(foreach build,$(BUILDS),$(foreach size,$(call lint_sizes,$(build)), \
 	  echo "lint: $(build) build, $(LABEL_$(size))"; \
 	  $(call verilator_lint,$(DEFINES_$(size)) $(PARAM_$(build)),$(FILES_$(build)),$(TOP_$(build))) || status=1; \
 	  $(call slang_lint,$(DEFINES_$(size)) $(PARAM_SLANG_$(build)),$(FILES_$(build)),$(TOP_$(build))) || status=1;)) \
@@ -108,7 +124,7 @@ lint:
 elab:
 	$(call need,$(TOOLS_ELAB))
 	@status=0; \
-	$(foreach build,$(BUILDS),$(foreach size,$(ELAB_SIZES), \
+	$(foreach build,$(BUILDS),$(foreach size,$(call elab_sizes,$(build)), \
 	  echo "elab: $(build) build, $(LABEL_$(size))"; \
 	  $(call SYNTH_LINT,$(TOP_$(build)),$(call files_of,$(build),$(size)),$(DEFINES_$(size)) $(PARAM_$(build))) || status=1;)) \
 	if [ $$status -ne 0 ]; then echo "elab: FAILED"; exit 1; fi; \
