@@ -38,7 +38,17 @@ FORMAL_PROOFS := \
   lsu_split.prove \
   lsu_split.cover \
   lsu_stall.bound \
-  lsu_stall.cover
+  lsu_stall.cover \
+  mma_order.prove \
+  mma_order.cover \
+  mma_credits.prove \
+  mma_credits.trace \
+  mma_credits.cover \
+  mma_stall.prove \
+  mma_stall.cover \
+  mma_passes.prove \
+  mma_passes.trace \
+  mma_passes.cover
 
 formal_file = $(firstword $(subst ., ,$(1)))
 formal_task = $(word 2,$(subst ., ,$(1)))

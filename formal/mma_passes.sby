@@ -1,0 +1,49 @@
+# Matrix-multiply-accumulate unit passes: the two passes of a micro-op run
+# on consecutive cycles on the same skid buffer head, which leaves with the
+# second, and the two halves reach the join on consecutive cycles. The prove
+# task proves it by induction. The trace task checks it from reset to depth
+# 14, so that a broken copy ends with a trace. The cover task shows the
+# result FIFO full, a result taken while another micro-op is out and two
+# micro-ops back to back.
+[tasks]
+prove
+trace
+cover
+
+[options]
+prove: mode prove
+prove: depth 3
+trace: mode bmc
+trace: depth 14
+cover: mode cover
+cover: depth 16
+timeout 290
+
+[engines]
+smtbmc yices
+
+# The model is flattened and bit-blasted before the proof, so the dot-product
+# lanes, the data rows and the clamp counts drop out of it, since no check
+# reads them. Whole-word registers such as the FIFO entries would otherwise
+# keep them.
+[script]
+prove: read_slang -D CWS_SIZE_LAYOUT -D CWS_MMA_PROOF_PASSES cws_pkg.sv cws_mma_pkg.sv cws_mma_accept.sv cws_mma_seq.sv cws_mma_dot.sv cws_mma_result.sv cws_mma_apb_regs.sv cws_mma.sv cws_mma_props.sv cws_mma_env_props.sv --top cws_mma_env_props
+trace: read_slang -D CWS_SIZE_LAYOUT -D CWS_MMA_PROOF_PASSES cws_pkg.sv cws_mma_pkg.sv cws_mma_accept.sv cws_mma_seq.sv cws_mma_dot.sv cws_mma_result.sv cws_mma_apb_regs.sv cws_mma.sv cws_mma_props.sv cws_mma_env_props.sv --top cws_mma_env_props
+cover: read_slang -D CWS_SIZE_LAYOUT -D CWS_MMA_PROOF_PASSES -D CWS_MMA_PROOF_COVER cws_pkg.sv cws_mma_pkg.sv cws_mma_accept.sv cws_mma_seq.sv cws_mma_dot.sv cws_mma_result.sv cws_mma_apb_regs.sv cws_mma.sv cws_mma_props.sv cws_mma_env_props.sv --top cws_mma_env_props
+prep -flatten -top cws_mma_env_props
+techmap
+opt_expr
+opt_merge
+opt_clean
+
+[files]
+rtl/cws_pkg.sv
+rtl/mma/cws_mma_pkg.sv
+rtl/mma/cws_mma_accept.sv
+rtl/mma/cws_mma_seq.sv
+rtl/mma/cws_mma_dot.sv
+rtl/mma/cws_mma_result.sv
+rtl/mma/cws_mma_apb_regs.sv
+rtl/mma/cws_mma.sv
+formal/cws_mma_props.sv
+formal/cws_mma_env_props.sv
