@@ -1,0 +1,1 @@
+formal/cws_mma_sva_bind.sv
