@@ -1015,6 +1015,75 @@ in one such run.
      - as ``div_barrier.accounting``
      - Whether the written pc is the right one (simulation checks it).
      - 8 to 29 s
+   * - ``mma_order.prove``
+     - Every micro-op that the matrix-multiply-accumulate unit accepts
+       returns exactly one result, in acceptance order, and no result is
+       taken without an accepted micro-op out.
+     - ``cws_mma`` at the layout size (16 lanes)
+     - induction, depth 3
+     - Reset in the first cycle only. An offered micro-op stays offered with
+       the same header until taken, and it carries its acceptance number in
+       its mask. Opcode, warp, destination, pc, operands and the result
+       port's ready are free.
+     - The dot-product lanes, the result rows, the clamp counts, the error
+       event and the APB registers. No check reads them, so they drop out of
+       the bit-blasted model. That a result comes at all is not shown.
+     - 39 s
+   * - ``mma_credits.prove``
+     - The result credit count equals the micro-ops from pass 1 in M1 to M4
+       plus the result FIFO's entries and stays at most four, so a row never
+       enters a full FIFO.
+     - as ``mma_order.prove``
+     - induction, depth 3
+     - as ``mma_order.prove``
+     - as ``mma_order.prove``
+     - 4 s
+   * - ``mma_credits.trace``
+     - The checks of ``mma_credits.prove`` from reset. It adds nothing to the
+       proof and is there so that a planted bug ends with a trace.
+     - as ``mma_order.prove``
+     - bounded, depth 14
+     - as ``mma_order.prove``
+     - as ``mma_order.prove``
+     - 5 s
+   * - ``mma_stall.prove``
+     - Every pass in M1 is in M2 on the next cycle and in M3 on the one
+       after, with its pass bit and micro-op, and the row of a pass 1 in M3
+       is in M4 on the next cycle, where the result FIFO takes it. Nothing
+       after M1 ever waits.
+     - as ``mma_order.prove``
+     - induction, depth 3
+     - as ``mma_order.prove``
+     - as ``mma_order.prove``
+     - 4 s
+   * - ``mma_passes.prove``
+     - Pass 1 of a micro-op runs exactly in the cycle after its pass 0, on
+       the same skid buffer head, and the head leaves the buffer in that
+       cycle. The two half rows reach M3 on consecutive cycles with the same
+       micro-op.
+     - as ``mma_order.prove``
+     - induction, depth 3
+     - as ``mma_order.prove``
+     - as ``mma_order.prove``
+     - 4 s
+   * - ``mma_passes.trace``
+     - The checks of ``mma_passes.prove`` from reset, for the planted bug.
+     - as ``mma_order.prove``
+     - bounded, depth 14
+     - as ``mma_order.prove``
+     - as ``mma_order.prove``
+     - 3 s
+   * - ``mma_order.cover``, ``mma_credits.cover``, ``mma_stall.cover`` and
+       ``mma_passes.cover``
+     - Reachability under each proof's checks: the result FIFO full, a
+       result taken while another micro-op is out, and a micro-op whose
+       pass 0 follows the pass 1 of the one before it.
+     - as ``mma_order.prove``
+     - covered within depth 16
+     - as ``mma_order.prove``
+     - Only shows the scenarios are reachable. They are reached at steps 5
+       (back to back), 8 (taken with another out) and 14 (FIFO full).
+     - 35 s (``mma_order``), 2 to 5 s (the others)
 
 Together the four barrier proofs give the rotation bound. A group yields
 after at least 64 and at most 63 + L issue slots (``yield``, L the longest
@@ -1186,6 +1255,43 @@ micro-ops in issue order, records the latest write of every lane, takes the
 value each write's unit returns, and compares every operand of a written
 lane on every port in its dispatch cycle.
 
+The matrix-multiply-accumulate unit is defined at 32 and 16 lanes only, so
+its proofs run at the layout size. The harness ``cws_mma_env_props`` puts
+the whole unit on free inputs under the rules in the table and instantiates
+``cws_mma_props``, whose checks for each proof are picked by a define and
+reach the unit's state by hierarchical reference. The unit carries no tag
+of its own, so the harness counts the accepted micro-ops and makes every
+offer carry its number in the mask, which the unit only copies. The numbers
+wrap at 2^16, far beyond the six micro-ops that the skid buffer and the
+credits allow. ``mma_order.prove`` then shows that every place that can hold
+a micro-op (the two skid buffer entries, pass 1 in M2 and M3, the join
+register and the FIFO entries) holds the next number after the places ahead
+of it, and that they hold exactly the micro-ops accepted and not yet taken.
+Every proof also asserts the shape of the pipeline (a pass 0 one stage
+ahead of its pass 1, with the same micro-op, and a gap behind every pass 1
+in M3), and all but ``mma_passes`` assert the credit count.
+
+No check reads a data bit, so the model is flattened and bit-blasted before
+the proof and the dot-product lanes, the row data and the clamp counts drop
+out of it. Without the bit-blasting they would stay, because the FIFO
+entries hold each row's clamp count in the same register as its header.
+After an induction failure on the bit-blasted model the SMT back end's witness
+writer fails, so such a run ends in ERROR with only a VCD trace. The trace
+tasks check the same properties from reset and end with a counterexample.
+
+Every check is also a concurrent assertion in ``cws_mma_sva_bind.sv``,
+listed in ``formal/cws_mma_sva.f``, which binds four checkers into
+``cws_mma``. There the order checker keeps the headers of the accepted
+micro-ops in a queue and compares every taken result with the oldest, so it
+needs no numbers in the mask. Until the unit's own testbench reads the
+list, we ran the checkers under a scratch random testbench, three seeds of
+20,000 cycles with a reset every 3,000, at both sizes. They stayed quiet on
+the unit as it is and, at the layout size, stopped on both planted bugs
+below.
+
+The unit's run times come from its per-proof ``make`` targets, two at a
+time, on a machine loaded about one and a half times over.
+
 Proof strength
 ~~~~~~~~~~~~~~
 
@@ -1219,3 +1325,17 @@ These are deliberate test bugs and never part of the design.
      - Caught. ``a_data`` fails at step 10: a reuse copy of the tracked
        register outlives the write that changed it. The induction of
        ``read_order.step`` fails on the same check.
+   * - p05
+     - A taken result returns two credits in the matrix-multiply-accumulate
+       unit's sequencer.
+     - ``mma_credits.trace``
+     - Caught. ``p_credits`` fails at step 9: the first result is taken in
+       the cycle in which the second micro-op starts, and the count then
+       reads 0 with that micro-op in pass 1.
+   * - p06
+     - The skid buffer head leaves with pass 0 instead of pass 1, so pass 1
+       runs on the next micro-op's head, or on an empty buffer.
+     - ``mma_passes.trace``
+     - Caught. ``p_pop_with_second`` fails at step 3: the only micro-op
+       leaves the buffer with its pass 0, and its pass 1 runs on an empty
+       buffer.
