@@ -1018,17 +1018,19 @@ in one such run.
    * - ``mma_order.prove``
      - Every micro-op that the matrix-multiply-accumulate unit accepts
        returns exactly one result, in acceptance order, and no result is
-       taken without an accepted micro-op out.
+       taken without an accepted micro-op out. While micro-ops are out and
+       the result port stays ready, a result is taken at least every sixth
+       cycle, so none is left without one.
      - ``cws_mma`` at the layout size (16 lanes)
-     - induction, depth 3
+     - induction, depth 8
      - Reset in the first cycle only. An offered micro-op stays offered with
        the same header until taken, and it carries its acceptance number in
        its mask. Opcode, warp, destination, pc, operands and the result
        port's ready are free.
      - The dot-product lanes, the result rows, the clamp counts, the error
        event and the APB registers. No check reads them, so they drop out of
-       the bit-blasted model. That a result comes at all is not shown.
-     - 39 s
+       the bit-blasted model.
+     - 46 s
    * - ``mma_credits.prove``
      - The result credit count equals the micro-ops from pass 1 in M1 to M4
        plus the result FIFO's entries and stays at most four, so a row never
@@ -1077,13 +1079,16 @@ in one such run.
        ``mma_passes.cover``
      - Reachability under each proof's checks: the result FIFO full, a
        result taken while another micro-op is out, and a micro-op whose
-       pass 0 follows the pass 1 of the one before it.
+       pass 0 follows the pass 1 of the one before it. ``mma_order.cover``
+       also reaches the longest wait for a result (five cycles), so the
+       bound of ``mma_order.prove`` is tight.
      - as ``mma_order.prove``
      - covered within depth 16
      - as ``mma_order.prove``
      - Only shows the scenarios are reachable. They are reached at steps 5
-       (back to back), 8 (taken with another out) and 14 (FIFO full).
-     - 35 s (``mma_order``), 2 to 5 s (the others)
+       (back to back), 8 (taken with another out, and the longest wait) and
+       14 (FIFO full).
+     - 43 s (``mma_order``), 2 to 5 s (the others)
 
 Together the four barrier proofs give the rotation bound. A group yields
 after at least 64 and at most 63 + L issue slots (``yield``, L the longest
@@ -1267,6 +1272,9 @@ credits allow. ``mma_order.prove`` then shows that every place that can hold
 a micro-op (the two skid buffer entries, pass 1 in M2 and M3, the join
 register and the FIFO entries) holds the next number after the places ahead
 of it, and that they hold exactly the micro-ops accepted and not yet taken.
+Its progress check counts the cycles in which micro-ops are out, the result
+port is ready and nothing is taken. The slowest case is a micro-op accepted
+into an idle unit, which is offered five cycles after it starts.
 Every proof also asserts the shape of the pipeline (a pass 0 one stage
 ahead of its pass 1, with the same micro-op, and a gap behind every pass 1
 in M3), and all but ``mma_passes`` assert the credit count.
@@ -1275,9 +1283,10 @@ No check reads a data bit, so the model is flattened and bit-blasted before
 the proof and the dot-product lanes, the row data and the clamp counts drop
 out of it. Without the bit-blasting they would stay, because the FIFO
 entries hold each row's clamp count in the same register as its header.
-After an induction failure on the bit-blasted model the SMT back end's witness
-writer fails, so such a run ends in ERROR with only a VCD trace. The trace
-tasks check the same properties from reset and end with a counterexample.
+After an induction failure on the bit-blasted model the SMT back end's
+witness writer fails, so such a run ends in ERROR with only a VCD trace. The
+trace tasks check the same properties from reset and end with a
+counterexample.
 
 Every check is also a concurrent assertion in ``cws_mma_sva_bind.sv``,
 listed in ``formal/cws_mma_sva.f``, which binds four checkers into

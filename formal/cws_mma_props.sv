@@ -12,6 +12,7 @@ module cws_mma_props
     input logic        [               NUM_LANES-1:0] i_result_tag,
     input logic        [               NUM_LANES-1:0] i_accepted,
     input logic        [               NUM_LANES-1:0] i_taken,
+    input logic                                       i_result_ready,
     // Skid buffer
     input logic        [                         1:0] skid_count_r,
     input mma_uop_t                                   skid_head_r,
@@ -192,6 +193,28 @@ module cws_mma_props
 
   p_result_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_take || (i_result_tag == i_taken));
+
+  // Progress
+  // While micro-ops are out and the result port stays ready, a result is
+  // taken at least every sixth cycle. A micro-op accepted into an idle unit
+  // is the slowest case.
+  localparam int WAIT_W = 3;
+  localparam int MAX_WAIT = 5;
+
+  logic [WAIT_W-1:0] wait_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wait_r <= '0;
+    end else if ((i_accepted != i_taken) && i_result_ready && !i_take) begin
+      wait_r <= wait_r + WAIT_W'(1);
+    end else begin
+      wait_r <= '0;
+    end
+  end
+
+  p_result_progress :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_r <= WAIT_W'(MAX_WAIT));
 `endif
 
 `ifdef CWS_MMA_PROOF_STALL
@@ -245,6 +268,11 @@ module cws_mma_props
 
   c_back_to_back :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) start && start_before_r);
+
+`ifdef CWS_MMA_PROOF_ORDER
+  c_longest_wait :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) wait_r == WAIT_W'(MAX_WAIT));
+`endif
 `endif
 
 endmodule

@@ -3,7 +3,8 @@
 // The checkers and their bind statements are kept together in one file.
 /* verilator lint_off DECLFILENAME */
 
-// One result per accepted micro-op, in acceptance order, none for any other
+// One result per accepted micro-op, in acceptance order, none for any other,
+// and one at least every sixth cycle while the result port stays ready
 // The proof numbers the micro-ops in their masks. Here we keep the accepted
 // headers in a queue and compare each taken result with the oldest.
 module cws_mma_order_sva
@@ -45,11 +46,13 @@ module cws_mma_order_sva
   logic [      COUNT_W-1:0] count_r;
   logic                     accept;
   logic                     take;
+  logic                     waiting;
   tag_t                     result_tag;
   logic [      COUNT_W-1:0] held;
 
   assign accept = i_req_valid && o_req_ready;
   assign take = o_result_valid && i_result_ready;
+  assign waiting = (count_r != '0) && i_result_ready && !take;
   assign result_tag = '{o_result.warp, o_result.dst_en, o_result.dst, o_result.mask};
   assign held = COUNT_W'(skid_count_r) + COUNT_W'(m2_second) + COUNT_W'(m3_second)
       + COUNT_W'(join_valid_r) + COUNT_W'(fifo_count_r);
@@ -79,6 +82,10 @@ module cws_mma_order_sva
         o_result.dst,
         count_r
     );
+
+  a_result_progress :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) waiting [* 5] |=> !waiting)
+  else $error("cws_mma_order_sva: no result taken in six cycles of a ready result port");
 
   a_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r == held)

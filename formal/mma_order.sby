@@ -1,15 +1,17 @@
 # Matrix-multiply-accumulate unit results: one result for every accepted
-# micro-op, in acceptance order, and none for any other, proved by induction
-# with the acceptance number of every micro-op held in the unit. The cover
+# micro-op, in acceptance order, none for any other, and one at least every
+# sixth cycle while the result port stays ready. The prove task proves it by
+# induction with the acceptance number of every micro-op held in the unit,
+# at depth 8 so that the wait count needs no invariant of its own. The cover
 # task shows the result FIFO full, a result taken while another micro-op is
-# out and two micro-ops back to back.
+# out, two micro-ops back to back and the longest wait.
 [tasks]
 prove
 cover
 
 [options]
 prove: mode prove
-prove: depth 3
+prove: depth 8
 cover: mode cover
 cover: depth 16
 timeout 290
