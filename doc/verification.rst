@@ -1030,7 +1030,7 @@ in one such run.
      - The dot-product lanes, the result rows, the clamp counts, the error
        event and the APB registers. No check reads them, so they drop out of
        the bit-blasted model.
-     - 46 s
+     - 39 s
    * - ``mma_credits.prove``
      - The result credit count equals the micro-ops from pass 1 in M1 to M4
        plus the result FIFO's entries and stays at most four, so a row never
@@ -1039,7 +1039,7 @@ in one such run.
      - induction, depth 3
      - as ``mma_order.prove``
      - as ``mma_order.prove``
-     - 4 s
+     - 3 s
    * - ``mma_credits.trace``
      - The checks of ``mma_credits.prove`` from reset. It adds nothing to the
        proof and is there so that a planted bug ends with a trace.
@@ -1057,7 +1057,7 @@ in one such run.
      - induction, depth 3
      - as ``mma_order.prove``
      - as ``mma_order.prove``
-     - 4 s
+     - 5 s
    * - ``mma_passes.prove``
      - Pass 1 of a micro-op runs exactly in the cycle after its pass 0, on
        the same skid buffer head, and the head leaves the buffer in that
@@ -1067,14 +1067,14 @@ in one such run.
      - induction, depth 3
      - as ``mma_order.prove``
      - as ``mma_order.prove``
-     - 4 s
+     - 3 s
    * - ``mma_passes.trace``
      - The checks of ``mma_passes.prove`` from reset, for the planted bug.
      - as ``mma_order.prove``
      - bounded, depth 14
      - as ``mma_order.prove``
      - as ``mma_order.prove``
-     - 3 s
+     - 5 s
    * - ``mma_order.cover``, ``mma_credits.cover``, ``mma_stall.cover`` and
        ``mma_passes.cover``
      - Reachability under each proof's checks: the result FIFO full, a
@@ -1088,7 +1088,7 @@ in one such run.
      - Only shows the scenarios are reachable. They are reached at steps 5
        (back to back), 8 (taken with another out, and the longest wait) and
        14 (FIFO full).
-     - 43 s (``mma_order``), 2 to 5 s (the others)
+     - 32 s (``mma_order``), 4 to 5 s (the others)
 
 Together the four barrier proofs give the rotation bound. A group yields
 after at least 64 and at most 63 + L issue slots (``yield``, L the longest
@@ -1299,7 +1299,7 @@ the unit as it is and, at the layout size, stopped on both planted bugs
 below.
 
 The unit's run times come from its per-proof ``make`` targets, two at a
-time, on a machine loaded about one and a half times over.
+time, on a machine loaded about twice over.
 
 Proof strength
 ~~~~~~~~~~~~~~

@@ -1,6 +1,4 @@
-// Matrix-multiply-accumulate unit proof harness: the unit on free inputs
-// under the input rules of its specification, with one proof's checks picked
-// by a define
+// Matrix-multiply-accumulate unit proof harness, with one proof's checks picked by a define
 
 module cws_mma_env_props
   import cws_pkg::APB_ADDR_W;

@@ -1,5 +1,4 @@
-// Matrix-multiply-accumulate unit control checks: result order, result
-// credits, no stall after M1 and the pass pairs, one proof picked by a define
+// Matrix-multiply-accumulate unit control checks, one proof picked by a define
 
 module cws_mma_props
   import cws_pkg::NUM_LANES;
