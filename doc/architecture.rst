@@ -873,10 +873,10 @@ MMA pipeline
        The opcode is decoded into its fields and an error cause.
    * - M1
      - Pass 0 in one cycle, pass 1 in the next, both read from the head of
-       the skid buffer. Operand gather, the 16 products of each lane and
-       their reduction to four partial sums.
+       the skid buffer. Operand gather, and the partial products of each
+       lane's 16 products compressed into two carry-save rows.
    * - M2
-     - The four partial sums and C are added into an exact 33-bit sum.
+     - The two rows and C are added into an exact 33-bit sum.
    * - M3
      - Wrap or clamp, and the half row with its clamp flags is written into
        the join register. An error micro-op writes zeros.
@@ -931,6 +931,20 @@ four-entry FIFO keeps one entry of slack. Taking the credit at accept
 instead would add the two cycles spent in the skid buffer and use all four
 entries, and any further register in the loop would cut the rate.
 
+Dot-product lane
+~~~~~~~~~~~~~~~~
+
+Each byte is extended to 9 bits, and the 16 products of a lane are entered
+as Baugh-Wooley partial products, 144 rows with the bits of the two sign
+rows inverted and one constant row that corrects for the inversion. Twelve
+levels of 3:2 counters take them to two rows at the end of M1, and M2 adds
+those two rows and C in one 33-bit add. All rows are 33 bits wide and every
+carry out of the top bit is dropped, which is exact because the true sum
+fits in 33 bits. We keep M1 free of any carry-propagate add on purpose.
+Synthesis trades spare time for area down to ripple-carry adders, so a
+product written with a multiplier ends M1 in a long ripple chain, while the
+counter tree has no slower form.
+
 MMA flops and timing
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -942,9 +956,9 @@ MMA flops and timing
      - Budget
    * - Clock
      - 2.5 ns, with 250 ps of setup margin at full size. M1 holds the
-       gather multiplexers, the 9 x 9 products and the first additions, M2
-       the remaining additions and the add of C, M3 the clamp and the join
-       write, M4 the FIFO write.
+       gather multiplexers and the compression of the 9 x 9 products, M2
+       one carry-propagate add, M3 the clamp and the join write, M4 the
+       FIFO write.
    * - Array
      - 256 products per cycle at full size and 128 at the layout size.
    * - Flops at full size

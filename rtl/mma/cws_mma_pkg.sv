@@ -81,10 +81,6 @@ package cws_mma_pkg;
   // byte k in bits 8k+7:8k, so a vector is four lanes read as one word.
   localparam int MMA_BYTE_W = 8;
   localparam int MMA_QUAD_LANES = 4;
-  localparam int MMA_GROUPS = 4;
-  localparam int MMA_GROUP_K = MMA_K / MMA_GROUPS;
-  localparam int MMA_PRODUCT_W = 18;
-  localparam int MMA_PARTIAL_W = 20;
   localparam int MMA_SUM_W = DATA_W + 1;
   localparam int MMA_SAT_COUNT_W = $clog2(NUM_LANES + 1);
   localparam int MMA_FIFO_COUNT_W = $clog2(MMA_FIFO_ENTRIES + 1);
