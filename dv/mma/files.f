@@ -1,0 +1,1 @@
+dv/mma/cws_mma_ref_pkg.sv
