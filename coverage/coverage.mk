@@ -5,25 +5,30 @@ COVERAGE_DIR ?= $(BUILD)/coverage
 COVERAGE_FLAGS ?= --coverage-line --coverage-user
 COVERAGE_TARGET ?= 90
 COVERAGE_TEST_DIR ?= $(BUILD)/test
-COVERAGE_BUILDS := stack barrier lsu
+COVERAGE_BUILDS := stack barrier lsu mma
 VERILATOR_COVERAGE ?= verilator_coverage
 PYTHON ?= python3
 
 # Each build: folders of runs under the test folder, RTL file list,
 # exclusion files and test plan. The load-store unit is measured over its
-# standalone runs at both sizes and its unit testbenches.
+# standalone runs at both sizes and its unit testbenches, the
+# matrix-multiply-accumulate unit over its standalone runs at both sizes.
 COVERAGE_RUNS_stack := stack
 COVERAGE_RUNS_barrier := barrier
 COVERAGE_RUNS_lsu := lsu/full lsu/proof lsu/units
+COVERAGE_RUNS_mma := mma/full mma/layout
 COVERAGE_SOURCES_stack := rtl/cws_stack.f
 COVERAGE_SOURCES_barrier := rtl/cws_barrier.f
 COVERAGE_SOURCES_lsu := rtl/cws_lsu.f
+COVERAGE_SOURCES_mma := rtl/cws_mma.f
 COVERAGE_EXCLUSIONS_stack := coverage/exclusions.txt coverage/exclusions_stack.txt
 COVERAGE_EXCLUSIONS_barrier := coverage/exclusions.txt coverage/exclusions_barrier.txt
 COVERAGE_EXCLUSIONS_lsu := coverage/exclusions_lsu.txt
+COVERAGE_EXCLUSIONS_mma := coverage/exclusions_mma.txt
 COVERAGE_PLAN_stack := doc/verification.rst
 COVERAGE_PLAN_barrier := doc/verification.rst
 COVERAGE_PLAN_lsu := doc/lsu_verification.rst
+COVERAGE_PLAN_mma := doc/verification.rst
 
 # The barrier build's file list holds the stack unit too, which it never
 # instantiates.

@@ -1219,3 +1219,136 @@ These are deliberate test bugs and never part of the design.
      - Caught. ``a_data`` fails at step 10: a reuse copy of the tracked
        register outlives the write that changed it. The induction of
        ``read_order.step`` fails on the same check.
+
+Matrix-multiply-accumulate unit
+-------------------------------
+
+The standalone testbench ``tb_mma`` drives ``cws_mma`` through its ports
+only. A request driver offers micro-ops with random gaps and holds each one
+until it is taken, a result port model takes results with random
+backpressure, and an APB4 driver reaches the registers. All inputs change at
+the falling clock edge and all outputs are sampled at the rising edge. The
+testbench builds at the full size and, with ``CWS_SIZE_LAYOUT``, at the
+layout size. Its lists are ``dv/mma/tests.txt`` and
+``dv/mma/tests_layout.txt``.
+
+Two units run side by side on the same inputs, one with the default
+``COUNTER_W`` of 32 and one with ``COUNTER_W`` = 4. Both are checked on every
+port in every cycle. The narrow one reaches counter wrap and the saturating
+``ERR_COUNT`` within a short test.
+
+Reference model
+~~~~~~~~~~~~~~~
+
+``cws_mma_ref_pkg`` computes the result row of one micro-op from the
+arithmetic of the specification's Operand layout and Arithmetic sections. It
+reads A[q][k] and B[k][n] out of the rows element by element and forms every
+element of D as a plain sum over ``k`` in 64-bit integers, then wraps or
+clamps it. It knows nothing of passes, halves or lanes of an array, and it
+was written without reading the unit's RTL. The same package serves the
+issue stage's SIMT model. ``mma_model_selftest`` checks it against the
+worked example of the specification, the identity matrix as A, hand-worked
+values at both ends of the signed range, and a second form of the arithmetic
+in the testbench that takes each lane as a dot product of two quads.
+
+The monitor also follows the timing rules under MMA results, so it knows in
+every cycle whether ``o_req_ready`` must be high, when each micro-op starts
+its first pass, and the cycle from which each result must be offered. It
+checks these exactly, together with the result header and row, the error
+event in the cycle its result is taken, and every APB read against a model
+of the error registers and counters. This model takes each cycle's events
+with the rules for clear and enable changes in the same cycle. In reset it
+checks that ``o_req_ready``, ``o_pready`` and ``o_error_valid`` are low and
+that ``o_result_valid`` is low after the first edge.
+
+Tests
+~~~~~
+
+Every test runs at both sizes except ``mma_slices`` and ``mma_perf_rate``
+(full size only). Each ends by draining the unit and reading every register.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - What it checks
+   * - ``mma_model_selftest``
+     - The model against hand-worked elements and the lane form, then a
+       few micro-ops through the unit
+   * - ``mma_smoke``
+     - Random micro-ops of valid opcodes
+   * - ``mma_opcodes``
+     - Every sign and wrap or saturate variant at every valid slice, with
+       random and extreme operands
+   * - ``mma_extremes``
+     - Uniform A and B bytes of -128, 0, 127 and 255 in every pair, with C
+       at 0, -1 and both limits, for every opcode, and rows of mixed
+       extreme bytes
+   * - ``mma_c_limits``
+     - C at 0x7FFFFFFF and 0x80000000 in whole rows and mixed per lane
+   * - ``mma_wrap_sat``
+     - Sums above and below the signed range with wrap and with saturate,
+       and sums that land exactly on either limit
+   * - ``mma_slices``
+     - Both slices of one MMA on the same A and B, back to back
+   * - ``mma_src2_disabled``
+     - C rows of zeros, each after a micro-op with a C
+   * - ``mma_masks``
+     - Empty, single-lane, partial and full masks, with clamping lanes in
+       and out of the mask, so ``SATURATED`` counts only lanes inside it
+   * - ``mma_no_dst``
+     - Completions with ``dst_en`` = 0, errors among them
+   * - ``mma_bad_opcode``, ``mma_bad_slice``
+     - Zero rows and one error event per erroring micro-op, every reserved
+       value and every slice past the last, with the error registers read
+       and cleared while the stream runs
+   * - ``mma_fifo_full_stall``
+     - The result port held low for several hundred cycles behind a stream.
+       Six micro-ops must be held (four started and two in the skid
+       buffer), the request ready low, and every result taken afterwards
+       in order
+   * - ``mma_reset_mid_traffic``
+     - Resets at random points of a stream, one of them with the result
+       FIFO full. A micro-op is offered through each reset and must be
+       taken in the first cycle after it, together with an APB read of
+       ``ID``. Nothing from before the reset may come out, and every
+       register must read its reset value
+   * - ``mma_regs``
+     - ``ID``, every PSLVERR case, ``ERR_STATUS`` clear by writing 1 (a 0
+       clears nothing), ``ERR_PC``, ``ERR_COUNT`` saturating in the narrow
+       unit, counter enable and clear while traffic runs, an error event in
+       the cycle of an ``ERR_STATUS`` clear and in the cycle of a counter
+       clear
+   * - ``mma_random``
+     - Random streams on four seeds (two at the layout size), with random
+       register reads, clears and enable changes alongside
+   * - ``mma_perf_rate``
+     - Back-to-back micro-ops with the result port always ready over 20,000
+       cycles. Checks at least one micro-op accepted every two cycles and
+       ``BUSY_CYCLES`` equal to the window, and prints both
+   * - ``mma_perf_latency``
+     - Accept to result valid of every micro-op, at most 6 cycles from an
+       idle array and at most 7 in a stream, and prints the largest seen
+
+Cover points
+~~~~~~~~~~~~
+
+Each cover point is a ``cover property`` at the end of ``tb_mma``, raised by
+the monitor and counted one cycle later.
+
+* ``g_opcode[k].c_opcode``: a result of valid opcode ``k`` taken, for each
+  of the 16 (full size) or 8 (layout size) valid opcodes.
+* ``g_slice[s].c_slice``: a result of slice ``s`` taken.
+* ``c_err_opcode``, ``c_err_slice``: an error event of each cause.
+* ``c_clamp_high``, ``c_clamp_low``: a saturating micro-op taken with a lane
+  clamped at each end of the range.
+* ``c_fifo_full``: four micro-ops started with their results not taken.
+* ``c_skid_full``: the request ready low because two micro-ops wait for
+  their second pass.
+* ``c_reset_in_flight``: a reset with micro-ops in flight.
+* ``c_req_first_cycle``: a micro-op taken in the first cycle after reset.
+* ``c_result_stalled``, ``c_empty_mask``, ``c_no_dst``,
+  ``c_err_count_saturated``: backpressure on the result port, an empty mask,
+  a completion without a destination, and more errors than the narrow
+  ``ERR_COUNT`` can hold.

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Builds and runs every testbench of the issue stage and the load-store unit, called by make test
+# Builds and runs every testbench of the issue stage and its companion units, called by make test
 set -u
 
 cd "$(dirname "$0")/.."
@@ -22,6 +22,7 @@ lsu_list=rtl/cws_lsu.f
 # Verilator only.
 lsu_flags=--coverage-per-instance
 lsu_sva=formal/cws_lsu_sva.f,formal/cws_lsu_split_sva.f
+mma_flags=--coverage-per-instance
 builds=(
   "stack sim tb_top rtl/cws_stack.f,formal/cws_sva.f,dv/tb/files.f dv/tests/tests.txt"
   "barrier sim tb_top rtl/cws_barrier.f,formal/cws_sva.f,dv/tb/files.f dv/tests/tests_barrier.txt +define+CWS_DIV_BARRIER"
@@ -29,6 +30,8 @@ builds=(
   "lsu/proof sim tb_lsu $lsu_list,$lsu_sva,dv/lsu/files.f dv/lsu/tests_proof.txt $lsu_flags +define+CWS_SIZE_PROOF"
   "lsu/attached-stack - tb_top rtl/cws_stack.f,lsu,formal/cws_sva.f,dv/lsu/attach.f,dv/tb/files.f dv/lsu/tests_attached.txt +define+CWS_TB_LSU_ATTACHED"
   "lsu/attached-barrier - tb_top rtl/cws_barrier.f,lsu,formal/cws_sva.f,dv/lsu/attach.f,dv/tb/files.f dv/lsu/tests_attached_barrier.txt +define+CWS_TB_LSU_ATTACHED +define+CWS_DIV_BARRIER"
+  "mma/full sim tb_mma rtl/cws_mma.f,dv/mma/files.f dv/mma/tests.txt $mma_flags"
+  "mma/layout sim tb_mma rtl/cws_mma.f,dv/mma/files.f dv/mma/tests_layout.txt $mma_flags +define+CWS_SIZE_LAYOUT"
 )
 
 # Unit testbenches: a folder named div_<build> belongs to that build, one
@@ -48,7 +51,7 @@ unit_groups() {
   esac
 }
 
-rm -rf "$out/results" "$out/logs" "$out/units" "$out/stack" "$out/barrier" "$out/lsu" "$out/jobs.txt"
+rm -rf "$out/results" "$out/logs" "$out/units" "$out/stack" "$out/barrier" "$out/lsu" "$out/mma" "$out/jobs.txt"
 mkdir -p "$out/results" "$out/units/logs" "$out/units/data" "$out/lsu/units/logs" "$out/lsu/units/data"
 : >"$out/lsu/units/jobs.txt"
 
