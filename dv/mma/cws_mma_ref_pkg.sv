@@ -69,6 +69,7 @@ package cws_mma_ref_pkg;
   // Exact D[q][n] = sum over k of A[q][k] B[k][n], plus C[q][n]
   function automatic longint ref_sum(ref_op_t op, row_data_t a, row_data_t b, row_data_t c, int q,
                                      int n);
+    /* verilator no_inline_task */
     longint sum;
     sum = longint'(signed'(c[slice_lane(q, n)]));
     for (int k = 0; k < REF_K; k++) begin
@@ -81,6 +82,7 @@ package cws_mma_ref_pkg;
                                           input row_data_t b, input row_data_t c,
                                           input logic [NUM_LANES-1:0] mask, output row_data_t d,
                                           output logic [1:0] cause, output int saturated);
+    /* verilator no_inline_task */
     ref_op_t op;
     int      lane;
     longint  sum;
@@ -117,6 +119,7 @@ package cws_mma_ref_pkg;
   function automatic void mma_ref_overflow(input logic [OPCODE_W-1:0] opcode, input row_data_t a,
                                            input row_data_t b, input row_data_t c, output int high,
                                            output int low);
+    /* verilator no_inline_task */
     ref_op_t op;
     longint  sum;
     high = 0;

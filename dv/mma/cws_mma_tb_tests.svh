@@ -5,6 +5,7 @@
 // quad n in B, byte by byte.
 function automatic void lane_dot(input logic [OPCODE_W-1:0] opcode, input operands_t operands,
                                  output row_data_t data, output logic [1:0] cause);
+  /* verilator no_inline_task */
   int q;
   int n;
   longint sum;
@@ -42,6 +43,7 @@ endfunction
 task automatic expect_model(string what, logic [OPCODE_W-1:0] opcode, operands_t operands,
                             logic [NUM_LANES-1:0] mask, int lane, logic [31:0] value,
                             logic [1:0] cause, int saturated);
+  /* verilator no_inline_task */
   row_data_t       data;
   logic      [1:0] got_cause;
   int              got_saturated;
@@ -216,7 +218,7 @@ task automatic test_wrap_sat();
     top_a = opcode[0] ? 8'h7F : 8'hFF;
     top_b = opcode[1] ? 8'h7F : 8'hFF;
     neg_a = opcode[0] ? 8'h80 : 8'hFF;
-    neg_b = opcode[1] ? 8'h7F : 8'h80;
+    neg_b = opcode[0] ? top_b : 8'h80;
 
     // Largest positive products on the largest C, and on C just below it
     offer(opcode, fill_row(top_a), fill_row(top_b), {NUM_LANES{32'h7FFF_FFFF}}, random_mask());
@@ -226,12 +228,12 @@ task automatic test_wrap_sat();
     if (opcode[0] || opcode[1])
       offer(opcode, fill_row(neg_a), fill_row(neg_b), {NUM_LANES{32'h8000_0000}}, random_mask());
 
-    // One product of 1 (or -1) on C next to each limit
-    offer(opcode, one, one, {NUM_LANES{32'h7FFF_FFFE}});
-    offer(opcode, one, one, {NUM_LANES{32'h7FFF_FFFF}});
+    // Four products of 1 (or -1) a lane, on C next to each limit
+    offer(opcode, one, one, {NUM_LANES{32'h7FFF_FFFB}});
+    offer(opcode, one, one, {NUM_LANES{32'h7FFF_FFFC}});
     if (opcode[0]) begin
-      offer(opcode, {NUM_LANES{32'h0000_00FF}}, one, {NUM_LANES{32'h8000_0001}});
-      offer(opcode, {NUM_LANES{32'h0000_00FF}}, one, {NUM_LANES{32'h8000_0000}});
+      offer(opcode, {NUM_LANES{32'h0000_00FF}}, one, {NUM_LANES{32'h8000_0004}});
+      offer(opcode, {NUM_LANES{32'h0000_00FF}}, one, {NUM_LANES{32'h8000_0003}});
     end
   end
 

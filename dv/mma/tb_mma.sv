@@ -254,6 +254,7 @@ module tb_mma;
   endfunction
 
   function automatic logic [31:0] register_value(logic [APB_ADDR_W-1:0] addr, int width);
+    /* verilator no_inline_task */
     case (addr)
       REG_ID: return ID_VALUE;
       REG_ERR_STATUS: return (32'(err_warp) << 8) | (32'(err_cause) << 1) | 32'(err_valid);
@@ -273,6 +274,7 @@ module tb_mma;
   endfunction
 
   function automatic string describe(disp_t d);
+    /* verilator no_inline_task */
     return $sformatf(
         "warp %0d pc %08h opcode %02h dst_en %0b dst %0d mask %h",
         d.warp,
@@ -683,6 +685,7 @@ module tb_mma;
   endfunction
 
   function automatic row_data_t random_row();
+    /* verilator no_inline_task */
     row_data_t row;
     foreach (row[lane]) row[lane] = random_word();
     return row;
@@ -699,12 +702,14 @@ module tb_mma;
   endfunction
 
   function automatic row_data_t fill_row(logic [7:0] value);
+    /* verilator no_inline_task */
     row_data_t row;
     foreach (row[lane]) row[lane] = {4{value}};
     return row;
   endfunction
 
   function automatic row_data_t extreme_row();
+    /* verilator no_inline_task */
     row_data_t row;
     foreach (row[lane]) begin
       for (int i = 0; i < 4; i++) row[lane][8*i+:8] = extreme_byte();
@@ -723,6 +728,7 @@ module tb_mma;
   endfunction
 
   function automatic row_data_t limit_row();
+    /* verilator no_inline_task */
     row_data_t row;
     foreach (row[lane]) row[lane] = limit_word();
     return row;
@@ -747,6 +753,7 @@ module tb_mma;
   endfunction
 
   function automatic logic [NUM_LANES-1:0] random_mask();
+    /* verilator no_inline_task */
     case ($urandom % 6)
       0: return '0;
       1: return '1;
@@ -758,6 +765,7 @@ module tb_mma;
   function automatic req_item_t make_item(logic [OPCODE_W-1:0] opcode, row_data_t a, row_data_t b,
                                           row_data_t c, logic [NUM_LANES-1:0] mask = '1,
                                           bit dst_en = 1'b1);
+    /* verilator no_inline_task */
     req_item_t item;
     item.disp.warp = WARP_W'($urandom);
     item.disp.opcode = opcode;
@@ -775,10 +783,12 @@ module tb_mma;
 
   function automatic void offer(logic [OPCODE_W-1:0] opcode, row_data_t a, row_data_t b,
                                 row_data_t c, logic [NUM_LANES-1:0] mask = '1, bit dst_en = 1'b1);
+    /* verilator no_inline_task */
     req_queue.push_back(make_item(opcode, a, b, c, mask, dst_en));
   endfunction
 
   function automatic void offer_random(logic [OPCODE_W-1:0] opcode);
+    /* verilator no_inline_task */
     offer(opcode, random_row(), random_row(), random_row(), random_mask(), chance(80));
   endfunction
 
