@@ -43,7 +43,6 @@ endfunction
 task automatic expect_model(string what, logic [OPCODE_W-1:0] opcode, operands_t operands,
                             logic [NUM_LANES-1:0] mask, int lane, logic [31:0] value,
                             logic [1:0] cause, int saturated);
-  /* verilator no_inline_task */
   row_data_t       data;
   logic      [1:0] got_cause;
   int              got_saturated;

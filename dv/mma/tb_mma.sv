@@ -254,7 +254,6 @@ module tb_mma;
   endfunction
 
   function automatic logic [31:0] register_value(logic [APB_ADDR_W-1:0] addr, int width);
-    /* verilator no_inline_task */
     case (addr)
       REG_ID: return ID_VALUE;
       REG_ERR_STATUS: return (32'(err_warp) << 8) | (32'(err_cause) << 1) | 32'(err_valid);
@@ -765,7 +764,6 @@ module tb_mma;
   function automatic req_item_t make_item(logic [OPCODE_W-1:0] opcode, row_data_t a, row_data_t b,
                                           row_data_t c, logic [NUM_LANES-1:0] mask = '1,
                                           bit dst_en = 1'b1);
-    /* verilator no_inline_task */
     req_item_t item;
     item.disp.warp = WARP_W'($urandom);
     item.disp.opcode = opcode;
@@ -783,12 +781,10 @@ module tb_mma;
 
   function automatic void offer(logic [OPCODE_W-1:0] opcode, row_data_t a, row_data_t b,
                                 row_data_t c, logic [NUM_LANES-1:0] mask = '1, bit dst_en = 1'b1);
-    /* verilator no_inline_task */
     req_queue.push_back(make_item(opcode, a, b, c, mask, dst_en));
   endfunction
 
   function automatic void offer_random(logic [OPCODE_W-1:0] opcode);
-    /* verilator no_inline_task */
     offer(opcode, random_row(), random_row(), random_row(), random_mask(), chance(80));
   endfunction
 
