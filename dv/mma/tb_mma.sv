@@ -201,6 +201,7 @@ module tb_mma;
   // Statistics
   int                    accepted;
   int                    returned;
+  int                    dropped;
   int                    error_events;
   bit                    check_latency;
   int                    max_idle_latency;
@@ -333,6 +334,7 @@ module tb_mma;
           fail($sformatf("unit %0d: o_result_valid high after a clock edge in reset", i));
       end
       if (flight.size() > 0) cover_next.reset_in_flight = 1'b1;
+      dropped += flight.size();
       reset_model();
       in_reset   = 1'b1;
       reset_seen = 1'b1;
@@ -901,8 +903,13 @@ module tb_mma;
     read_all_registers();
     $display("%s: %0d micro-ops accepted, %0d results taken, %0d error events", test_name,
              accepted, returned, error_events);
-    if (accepted != returned)
-      fail($sformatf("%0d micro-ops accepted but %0d results taken", accepted, returned));
+    if (accepted != returned + dropped)
+      fail($sformatf(
+           "%0d micro-ops accepted, %0d results taken and %0d dropped by reset",
+           accepted,
+           returned,
+           dropped
+           ));
     check.finish();
   endtask
 
