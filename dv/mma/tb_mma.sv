@@ -201,6 +201,7 @@ module tb_mma;
   // Statistics
   int                    accepted;
   int                    returned;
+  int                    dropped;
   int                    error_events;
   bit                    check_latency;
   int                    max_idle_latency;
@@ -273,6 +274,7 @@ module tb_mma;
   endfunction
 
   function automatic string describe(disp_t d);
+    /* verilator no_inline_task */
     return $sformatf(
         "warp %0d pc %08h opcode %02h dst_en %0b dst %0d mask %h",
         d.warp,
@@ -332,6 +334,7 @@ module tb_mma;
           fail($sformatf("unit %0d: o_result_valid high after a clock edge in reset", i));
       end
       if (flight.size() > 0) cover_next.reset_in_flight = 1'b1;
+      dropped += flight.size();
       reset_model();
       in_reset   = 1'b1;
       reset_seen = 1'b1;
@@ -683,6 +686,7 @@ module tb_mma;
   endfunction
 
   function automatic row_data_t random_row();
+    /* verilator no_inline_task */
     row_data_t row;
     foreach (row[lane]) row[lane] = random_word();
     return row;
@@ -699,12 +703,14 @@ module tb_mma;
   endfunction
 
   function automatic row_data_t fill_row(logic [7:0] value);
+    /* verilator no_inline_task */
     row_data_t row;
     foreach (row[lane]) row[lane] = {4{value}};
     return row;
   endfunction
 
   function automatic row_data_t extreme_row();
+    /* verilator no_inline_task */
     row_data_t row;
     foreach (row[lane]) begin
       for (int i = 0; i < 4; i++) row[lane][8*i+:8] = extreme_byte();
@@ -723,6 +729,7 @@ module tb_mma;
   endfunction
 
   function automatic row_data_t limit_row();
+    /* verilator no_inline_task */
     row_data_t row;
     foreach (row[lane]) row[lane] = limit_word();
     return row;
@@ -747,6 +754,7 @@ module tb_mma;
   endfunction
 
   function automatic logic [NUM_LANES-1:0] random_mask();
+    /* verilator no_inline_task */
     case ($urandom % 6)
       0: return '0;
       1: return '1;
@@ -895,8 +903,13 @@ module tb_mma;
     read_all_registers();
     $display("%s: %0d micro-ops accepted, %0d results taken, %0d error events", test_name,
              accepted, returned, error_events);
-    if (accepted != returned)
-      fail($sformatf("%0d micro-ops accepted but %0d results taken", accepted, returned));
+    if (accepted != returned + dropped)
+      fail($sformatf(
+           "%0d micro-ops accepted, %0d results taken and %0d dropped by reset",
+           accepted,
+           returned,
+           dropped
+           ));
     check.finish();
   endtask
 
