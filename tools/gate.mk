@@ -20,6 +20,7 @@ EQCHECK_SCRIPT := tools/eqcheck_run.sh
 GATESIM_SIZE ?= layout
 GATESIM_TEST_top := smoke
 GATESIM_TEST_lsu := lsu_smoke
+GATESIM_TEST_mma := mma_smoke
 GATESIM_TEST ?= $(GATESIM_TEST_$(BLOCK))
 GATESIM_SEED ?= 1
 GATESIM_TIMEOUT_S ?= 3600
@@ -35,19 +36,24 @@ GATE_CELL_MODELS := \
 GATE_MACRO_MODELS := rtl/cws_macros.f
 GATE_SHELL := dv/gate/cws_top_gate.sv
 
-# Testbench, its top and the reset check of each block. The load-store
-# unit's netlist keeps its name, since its testbench sets no parameter, and
-# its ports read the unit's package.
+# Testbench, its top and the reset check of each block. A companion unit's
+# netlist keeps its name, since its testbench sets no parameter, and its
+# ports read the unit's package.
 GATESIM_TB_FILES_top := dv/tb/files.f
 GATESIM_TB_FILES_lsu := dv/lsu/files.f
+GATESIM_TB_FILES_mma := dv/mma/files.f
 GATESIM_TB_TOP_top := tb_top
 GATESIM_TB_TOP_lsu := tb_lsu
+GATESIM_TB_TOP_mma := tb_mma
 GATE_RESET_TB_top := dv/gate/tb_gate_reset.sv
 GATE_RESET_TB_lsu := dv/gate/tb_lsu_gate_reset.sv
+GATE_RESET_TB_mma := dv/gate/tb_mma_gate_reset.sv
 GATE_RESET_TOP_top := tb_gate_reset
 GATE_RESET_TOP_lsu := tb_lsu_gate_reset
+GATE_RESET_TOP_mma := tb_mma_gate_reset
 GATE_PACKAGES_top := rtl/cws_pkg.sv $(GATE_SHELL)
 GATE_PACKAGES_lsu := rtl/cws_pkg.sv rtl/lsu/cws_lsu_pkg.sv
+GATE_PACKAGES_mma := rtl/cws_pkg.sv rtl/mma/cws_mma_pkg.sv
 GATE_RESET_TB := $(GATE_RESET_TB_$(BLOCK))
 
 # Four states from unknown: no random start values, timing off
@@ -105,10 +111,12 @@ GATESIM_TB_DEFINES_barrier := +define+CWS_DIV_BARRIER
 GATESIM_BLOCK_DEFINES_top = +define+CWS_NETLIST_DIVERGENCE=$(GATESIM_DIVERGENCE_$(DIVERGENCE)) \
   $(GATESIM_TB_DEFINES_$(DIVERGENCE))
 GATESIM_BLOCK_DEFINES_lsu :=
+GATESIM_BLOCK_DEFINES_mma :=
 GATESIM_DEFINES = $(addprefix +define+,$(SYNTH_DEFINES_$(GATESIM_SIZE))) $(GATESIM_BLOCK_DEFINES_$(BLOCK))
 # The issue stage's netlist is renamed for its shell
 GATESIM_NETLIST_NAME_top := $(GATE_TOP)_netlist
 GATESIM_NETLIST_NAME_lsu := $(GATE_TOP)
+GATESIM_NETLIST_NAME_mma := $(GATE_TOP)
 
 gatesim: $(if $(BUILD_ERROR),,$(GATESIM_NETLIST))
 	$(call check_build,gatesim)
@@ -117,6 +125,8 @@ gatesim: $(if $(BUILD_ERROR),,$(GATESIM_NETLIST))
 	@for model in $(addprefix $(ASAP7_CELL_MODEL_DIR)/,$(GATE_CELL_MODELS)); do \
 	  [ -f $$model ] || { echo "gatesim: cell model $$model not found (is FLOW_HOME set?)" >&2; exit 1; }; \
 	done
+	@[ -f $(GATESIM_TB_FILES_$(BLOCK)) ] || { echo "gatesim: no testbench file list $(GATESIM_TB_FILES_$(BLOCK))" >&2; exit 1; }
+	@[ -f $(GATE_RESET_TB) ] || { echo "gatesim: no reset check $(GATE_RESET_TB)" >&2; exit 1; }
 	@rm -rf $(GATESIM_DIR) && mkdir -p $(GATESIM_DIR)
 	@sed 's/^module $(GATE_TOP)(/module $(GATESIM_NETLIST_NAME_$(BLOCK))(/' $(GATESIM_NETLIST) >$(GATESIM_DIR)/netlist.v
 	@grep -q '^module $(GATESIM_NETLIST_NAME_$(BLOCK))(' $(GATESIM_DIR)/netlist.v \

@@ -3,8 +3,10 @@
 # Each block has its own layout settings and constraints
 PNR_CONFIG_top := syn/config.mk
 PNR_CONFIG_lsu := syn/lsu_config.mk
+PNR_CONFIG_mma := syn/mma_config.mk
 PNR_SDC_top := syn/layout.sdc
 PNR_SDC_lsu := syn/lsu_layout.sdc
+PNR_SDC_mma := syn/mma_layout.sdc
 PNR_CONFIG := $(PNR_CONFIG_$(BLOCK))
 PNR_SDC := $(PNR_SDC_$(BLOCK))
 PNR_REPORT_TCL := syn/layout_report.tcl

@@ -15,13 +15,14 @@ BUILD_TAG_stack :=
 BUILD_TAG_barrier := -barrier
 BUILD_TAG := $(BUILD_TAG_$(DIVERGENCE))
 
-# Block: BLOCK=top (the issue stage, the default) or BLOCK=lsu (the
-# load-store unit alone, from its own file list, constraints and script, in
-# folders such as build/synth/full-lsu). DIVERGENCE does not apply to the
-# load-store unit.
+# Block: BLOCK=top (the issue stage, the default), BLOCK=lsu (the
+# load-store unit alone) or BLOCK=mma (the matrix-multiply-accumulate unit
+# alone). A companion unit has its own file list and constraints and its own
+# folders, such as build/synth/full-lsu. DIVERGENCE does not apply to them.
 BLOCK ?= top
 SYNTH_BUILD_NAME_top = $(DIVERGENCE) build
 SYNTH_BUILD_NAME_lsu = load-store unit
+SYNTH_BUILD_NAME_mma = matrix-multiply-accumulate unit
 SYNTH_BUILD_NAME = $(SYNTH_BUILD_NAME_$(BLOCK))
 
 # Design and size: SYNTH_SIZE=layout gives the reduced layout size
@@ -40,20 +41,19 @@ SYNTH_SETUP_MARGIN := 0
 # empty builds for the constraints' own clock
 SYNTH_BUILD_PERIOD :=
 
-ifeq ($(BLOCK),lsu)
-SYNTH_TOP := cws_lsu
-SYNTH_FILE_LIST := rtl/cws_lsu.f
+# The companion units ask for the architecture's 10% of the 2,500 ps period,
+# and their netlists are built for the period less the setup uncertainty and
+# that margin. At the constraints' own clock the synthesis trades every
+# picosecond past zero for area and leaves no margin.
+ifneq ($(filter lsu mma,$(BLOCK)),)
+SYNTH_TOP := cws_$(BLOCK)
+SYNTH_FILE_LIST := rtl/cws_$(BLOCK).f
 SYNTH_PARAMETERS :=
-SYNTH_SDC := syn/lsu_constraints.sdc
-SYNTH_SCRIPT := tools/synth_lsu.tcl
-SYNTH_REPORT_BLOCK := lsu
-# The architecture's 10% of the 2,500 ps period
+SYNTH_SDC := syn/$(BLOCK)_constraints.sdc
+SYNTH_REPORT_BLOCK := $(BLOCK)
 SYNTH_SETUP_MARGIN := 250
-# The period less the setup uncertainty and the margin. At the constraints'
-# own clock the synthesis trades every picosecond past zero for area and
-# leaves no margin.
 SYNTH_BUILD_PERIOD := 2150
-BUILD_TAG := -lsu
+BUILD_TAG := -$(BLOCK)
 endif
 
 SYNTH_DIR = build/synth/$(SYNTH_SIZE)$(BUILD_TAG)
@@ -64,10 +64,12 @@ BUILD_ERROR_top := $(strip \
     $(if $(wildcard $(SYNTH_FILE_LIST)),, \
       the $(DIVERGENCE) build is not available ($(SYNTH_FILE_LIST) does not exist)), \
     unknown build DIVERGENCE='$(DIVERGENCE)' (stack or barrier)))
-BUILD_ERROR_lsu := $(if $(wildcard $(SYNTH_FILE_LIST)),, \
-  the load-store unit is not available ($(SYNTH_FILE_LIST) does not exist))
-BUILD_ERROR := $(strip $(if $(and $(filter 1,$(words $(BLOCK))),$(filter top lsu,$(BLOCK))), \
-  $(BUILD_ERROR_$(BLOCK)), unknown block BLOCK='$(BLOCK)' (top or lsu)))
+BUILD_ERROR_unit := $(if $(wildcard $(SYNTH_FILE_LIST)),, \
+  the $(SYNTH_BUILD_NAME) is not available ($(SYNTH_FILE_LIST) does not exist))
+BUILD_ERROR_lsu = $(BUILD_ERROR_unit)
+BUILD_ERROR_mma = $(BUILD_ERROR_unit)
+BUILD_ERROR := $(strip $(if $(and $(filter 1,$(words $(BLOCK))),$(filter top lsu mma,$(BLOCK))), \
+  $(BUILD_ERROR_$(BLOCK)), unknown block BLOCK='$(BLOCK)' (top, lsu or mma)))
 check_build = @$(if $(BUILD_ERROR),echo "$(1): $(BUILD_ERROR)" >&2; exit 1,true)
 
 # Slow corner of the platform, RVT, macros last
@@ -121,6 +123,7 @@ synth:
 	SYNTH_THREADS='$(SYNTH_THREADS)' SYNTH_EFFORT='$(SYNTH_EFFORT)' \
 	SYNTH_PATH_COUNT='$(SYNTH_PATH_COUNT)' SYNTH_OUT='$(SYNTH_DIR)' SYNTH_STAGES='$(SYNTH_STAGES)' \
 	SYNTH_BUILD_PERIOD='$(SYNTH_BUILD_PERIOD)' SYNTH_SETUP_MARGIN='$(SYNTH_SETUP_MARGIN)' \
+	SYNTH_REPORT_BLOCK='$(SYNTH_REPORT_BLOCK)' \
 	  $(SYNTHESIS) --run-record $(SYNTH_DIR)/run.json $(SYNTH_SCRIPT) >$(SYNTH_DIR)/synth.log 2>&1 \
 	  || { tail -n 20 $(SYNTH_DIR)/synth.log >&2; echo "synth: FAILED, see $(SYNTH_DIR)/synth.log" >&2; exit 1; }; \
 	bash $(SYNTH_REPORT) $(SYNTH_DIR) $(SYNTH_DIR)/synth.log $$(( $$(date +%s) - start )) $(SYNTH_SETUP_CHECK) \

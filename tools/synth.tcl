@@ -1,4 +1,4 @@
-# Synthesis of the issue stage on ASAP7, run by gatesyn from tools/synth.mk
+# Synthesis of a Cuyuni-WS block on ASAP7, run by gatesyn from tools/synth.mk
 
 # Settings from the make include
 proc setting {name} {
@@ -20,6 +20,11 @@ set threads   [setting SYNTH_THREADS]
 set effort    [setting SYNTH_EFFORT]
 set out       [setting SYNTH_OUT]
 set path_count [setting SYNTH_PATH_COUNT]
+set block     [setting SYNTH_REPORT_BLOCK]
+if {$block ni {top lsu mma}} {
+  puts stderr "synth.tcl: unknown block '$block' (top, lsu or mma)"
+  exit 2
+}
 
 # Top parameters, such as DIVERGENCE=1 for the barrier build
 set parameters {}
@@ -59,12 +64,19 @@ set_reset_inputs $reset
 set_design_rules -no_loops -same_polarity
 read_sdc $sdc_file
 
-# Inner stages for the equivalence check, when a folder is given
-set stage_options {}
-if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
-  lappend stage_options -stages $::env(SYNTH_STAGES)
+# The companion units are built for a shorter period than the constraints
+# give, so that the margin is spent on faster logic and not traded for
+# area. Every report still times against the constraints.
+set build_options {}
+if {[info exists ::env(SYNTH_BUILD_PERIOD)] && $::env(SYNTH_BUILD_PERIOD) ne ""} {
+  lappend build_options -period $::env(SYNTH_BUILD_PERIOD)
 }
-synthesize -effort $effort {*}$stage_options
+
+# Inner stages for the equivalence check, when a folder is given
+if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
+  lappend build_options -stages $::env(SYNTH_STAGES)
+}
+synthesize -effort $effort {*}$build_options
 write_netlist $out/$top.v
 
 # Figures
@@ -93,25 +105,66 @@ close $handle
 report_checks -path_count $path_count -digits 1 > $out/paths.txt
 report_checks -path_count 1000 -slack_max 0 -format end -digits 1 > $out/failing_ends.txt
 
-# Issue pick, into and out of the scheduler's registers
-set scheduler [get_cells u_scheduler.*]
-report_checks -from $scheduler -path_count 5 -digits 1 > $out/path_issue_pick.txt
 set registers [all_registers -cells]
-report_checks -from $registers -to $scheduler -path_count 5 -digits 1 > $out/path_issue_pick_in.txt
+if {[info exists ::env(SYNTH_SETUP_MARGIN)] && $::env(SYNTH_SETUP_MARGIN) ni {"" 0}} {
+  report_checks -path_count 5000 -slack_max $::env(SYNTH_SETUP_MARGIN) -format end -digits 1 > $out/margin_ends.txt
+}
 
-# Operand read, from the bank macros on, and from the collectors into the
-# port registers
-set banks {}
-foreach cell [get_cells g_bank*] {
-  if {[get_property $cell is_macro]} {
-    lappend banks $cell
+switch $block {
+  top {
+    # Issue pick, into and out of the scheduler's registers
+    set scheduler [get_cells u_scheduler.*]
+    report_checks -from $scheduler -path_count 5 -digits 1 > $out/path_issue_pick.txt
+    report_checks -from $registers -to $scheduler -path_count 5 -digits 1 > $out/path_issue_pick_in.txt
+
+    # Operand read, from the bank macros on, and from the collectors into
+    # the port registers
+    set banks {}
+    foreach cell [get_cells g_bank*] {
+      if {[get_property $cell is_macro]} {
+        lappend banks $cell
+      }
+    }
+    set collectors [get_cells u_collector.*]
+    set port_registers [get_cells u_dispatch.*]
+    report_checks -to $banks -path_count 5 -digits 1 > $out/path_bank_request.txt
+    report_checks -from $banks -path_count 5 -digits 1 > $out/path_operand_read.txt
+    report_checks -from $collectors -to $port_registers -path_count 5 -digits 1 > $out/path_operand_dispatch.txt
+  }
+  lsu {
+    # A3: tag compare and MSHR match, from the A2/A3 skid buffer into the
+    # L1's state and the memory request queue
+    set l1 [get_cells u_l1.*]
+    set memq [get_cells u_memq.*]
+    report_checks -to $l1 -path_count 5 -digits 1 > $out/path_a3_l1.txt
+    report_checks -from $registers -to $memq -path_count 5 -digits 1 > $out/path_a3_memq.txt
+
+    # A5: line to lane select, from the data macros and the fill data into
+    # the PMT
+    set l1_macros {}
+    foreach cell $l1 {
+      if {[get_property $cell is_macro]} {
+        lappend l1_macros $cell
+      }
+    }
+    set pmt [get_cells u_pmt.*]
+    report_checks -from $l1_macros -path_count 5 -digits 1 > $out/path_a5_array.txt
+    report_checks -from $l1 -to $pmt -path_count 5 -digits 1 > $out/path_a5_line.txt
+  }
+  mma {
+    # M1: gather and products, from the skid buffer head into the
+    # dot-product lanes
+    set accept [get_cells u_accept.*]
+    set dots [get_cells g_dot*]
+    report_checks -from $accept -to $dots -path_count 5 -digits 1 > $out/path_m1_products.txt
+
+    # M2 and M3: the add of C within a lane, and the clamp into the join
+    # register
+    set result [get_cells u_result.*]
+    report_checks -from $dots -to $dots -path_count 5 -digits 1 > $out/path_m2_sum.txt
+    report_checks -from $dots -to $result -path_count 5 -digits 1 > $out/path_m3_clamp.txt
   }
 }
-set collectors [get_cells u_collector.*]
-set port_registers [get_cells u_dispatch.*]
-report_checks -to $banks -path_count 5 -digits 1 > $out/path_bank_request.txt
-report_checks -from $banks -path_count 5 -digits 1 > $out/path_operand_read.txt
-report_checks -from $collectors -to $port_registers -path_count 5 -digits 1 > $out/path_operand_dispatch.txt
 
 # From the ports
 report_checks -from [all_inputs] -path_count 5 -digits 1 > $out/path_inputs.txt

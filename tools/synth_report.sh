@@ -1,8 +1,9 @@
 #!/usr/bin/env bash
 # Summary of one synthesis run; fails where a report is missing or unreadable
 # Usage: synth_report.sh REPORT_DIR LOG SECONDS [SETUP_CHECK [BLOCK [MARGIN_PS]]]
-# BLOCK is top (the issue stage) or lsu (the load-store unit), and the setup
-# check asks for a worst slack of at least MARGIN_PS.
+# BLOCK is top (the issue stage), lsu (the load-store unit) or mma (the
+# matrix-multiply-accumulate unit), and the setup check asks for a worst
+# slack of at least MARGIN_PS.
 set -euo pipefail
 
 dir=$1
@@ -113,6 +114,11 @@ case $block in
     echo
     path_section path_a5_array.txt "A5 line select, from the L1 data macros" 1
     path_section path_a5_line.txt "A5 line select, from the L1 into the PMT" 1
+    ;;
+  mma)
+    path_section path_m1_products.txt "M1 gather and products, from the skid buffer head" 1
+    path_section path_m2_sum.txt "M2 add of C, within the dot-product lanes" 1
+    path_section path_m3_clamp.txt "M3 clamp, into the join register" 1
     ;;
   *)
     fail "unknown block '$block'"
