@@ -141,8 +141,9 @@ missing file, a build error, or finding no test fails it. Build output goes to
 whole block at the layout size, `make equivalence` proves the synthesized
 netlists and the routed netlist of the last layout equal to the RTL, and
 `make gatesim` runs the netlist in the simulator. Each of them takes
-`DIVERGENCE=barrier` for the barrier build (the stack build is the default)
-and `BLOCK=lsu` for the load-store unit. `make proof-strength` runs the
+`DIVERGENCE=barrier` for the barrier build (the stack build is the default),
+`BLOCK=lsu` for the load-store unit and `BLOCK=mma` for the
+matrix-multiply-accumulate unit. `make proof-strength` runs the
 read-order proof and the load-store unit's MSHR and fill proofs against
 their planted bugs. These run outside CI. The tools, their versions and the
 step each one runs are listed in [tools/README.rst](tools/README.rst).
@@ -152,9 +153,11 @@ full size, selected by the define `CWS_SIZE_LAYOUT`, and lays out each build
 whole from one configuration and one SDC. The load-store unit is laid out
 alone at 16 lanes and 16 shared banks, with its four L1 data arrays as
 `fakeram7_256x256` macros and its shared banks as 16 `fakeram7_256x32`
-macros, from `syn/lsu_config.mk` and its own SDC. Its netlist is
-synthesized for 2,150 ps, the period less its uncertainty and the 10%
-margin, and every report times it at 2,500 ps. The formal proofs run at
+macros, from `syn/lsu_config.mk` and its own SDC. The
+matrix-multiply-accumulate unit is laid out alone at 16 lanes, with no
+macros, from `syn/mma_config.mk` and its own SDC. The netlists of both
+units are synthesized for 2,150 ps, the period less its uncertainty and the
+10% margin, and every report times them at 2,500 ps. The formal proofs run at
 4 warps, 4 lanes, 2 banks and 2 collectors, and the load-store unit's at
 4 lanes, 16-byte lines, 2 sets of 2 ways, 2 MSHRs of 2 targets and 2 table
 entries (`CWS_SIZE_PROOF`).
@@ -238,6 +241,26 @@ of 337.8 um square at 40% utilization, and its smallest clock insertion
 delay is 184.3 ps at the fast corner, above the 150 ps of neighbour latency
 in its constraints.
 
+Matrix-multiply-accumulate unit. Its physical figures come from the unit
+alone, at the full size (32 lanes) for synthesis and at the layout size
+(16 lanes) for everything else.
+
+| Result | Target | Measured | Measured by |
+|---|---|---|---|
+| Full-size synthesis, worst setup slack at 400 MHz, slow corner | at least 250 ps (10% of the period) | +220.7 ps with 89,855 cells, netlist built for 2,150 ps (missed, see Known issues) | `make synth BLOCK=mma` |
+| Layout at 16 lanes: routed nets, router DRC | all routed, 0 violations | 61,902 of 61,902 routed, 0 violations | `make pnr BLOCK=mma` |
+| Layout setup slack, WC and BC | 0 or more | +404.7 ps and +1,001.1 ps | `make pnr BLOCK=mma` |
+| Layout hold slack, WC and BC | 0 or more | +34.4 ps and +7.9 ps | `make pnr BLOCK=mma` |
+| Neighbour clock latency in the layout constraints against the smallest clock insertion delay | at most the insertion delay | 150 ps against 108.8 ps at the fast corner (missed, see Known issues) | `make pnr BLOCK=mma` |
+| Synthesized netlists at the layout and full size, and the routed layout netlist, equal to the RTL | proved | not run to the end (see Known issues) | `make equivalence BLOCK=mma` |
+| Synthesized layout-size netlist runs `mma_smoke`, and leaves reset from unknown state with every control output known | pass | not run (see Known issues) | `make gatesim BLOCK=mma` |
+
+The unit's layout-size netlist has 43,440 cells and no macros, on a die of
+130.9 um square at 40% utilization. The routed layout holds 53,232 cells
+besides fill, decap and tap cells, 4,080 of them hold buffers. Its clock
+insertion delay is 108.8 ps to 130.6 ps at the fast corner and 182.5 ps
+to 211.8 ps at the slow corner.
+
 ## Known issues
 
 - Full-size synthesis of release 1.0 keeps +92.9 ps (stack) and +51.0 ps
@@ -262,6 +285,30 @@ in its constraints.
   fault checks into the PMT's fault record. One attempt with a head register
   in the port buffer and the range check beside the add reached +92.6 ps and
   was not taken in.
+- The matrix-multiply-accumulate unit's full-size synthesis keeps +220.7 ps
+  of setup slack, short of the 250 ps margin. The worst path runs from the
+  pass flop of the sequencer through the A-row pass multiplexer into the
+  products and a partial sum of M1 (`u_seq.second_pass_r` to
+  `g_dot[6].u_dot.partial_r[78]`), and the add of C in M2 follows at
+  +274.6 ps. The synthesis trades the time it is given for area, down to
+  ripple-carry adders, until the arrival meets the 2,150 ps build period,
+  and the report then also pays the flop's setup time of about 30 ps. A
+  build at high effort reached +191.4 ps. A fix in the RTL has to make the
+  smallest form of each stage short, for example by ending M1 in carry-save
+  form.
+- The matrix-multiply-accumulate unit's clock tree is smaller than the
+  other blocks', and its smallest insertion delay is 108.8 ps at the fast
+  corner, below the 150 ps of neighbour latency that its layout constraints
+  share with them. `make pnr BLOCK=mma` therefore fails its latency check,
+  although every other figure of the layout passes. The layout was not run
+  again with a smaller figure, which takes 50 ps of hold slack from every
+  input path and gives it to every output path.
+- The matrix-multiply-accumulate unit's netlists have not been proved
+  equal to the RTL. `make equivalence BLOCK=mma` was started but did not get
+  past the synthesis of the layout size on a fully loaded machine. Its
+  gate-level run has not been made either, because the unit's standalone
+  testbench `tb_mma` is not yet in the tree. The reset check
+  `dv/gate/tb_mma_gate_reset.sv` passes on the RTL in the simulator.
 - The load-store unit's result proof shows that no second result and no
   result without an accepted micro-op can occur, and that no micro-op leaves
   the table without its result. That a result arrives at all is left to the
