@@ -243,7 +243,9 @@ in its constraints.
 
 Matrix-multiply-accumulate unit. Its physical figures come from the unit
 alone, at the full size (32 lanes) for synthesis and at the layout size
-(16 lanes) for everything else.
+(16 lanes) for everything else. They were measured on the unit's RTL
+before M1 of the dot-product lane was changed to end in carry-save form,
+and the layout has not been run again since that change.
 
 | Result | Target | Measured | Measured by |
 |---|---|---|---|
@@ -304,11 +306,11 @@ to 211.8 ps at the slow corner.
   again with a smaller figure, which takes 50 ps of hold slack from every
   input path and gives it to every output path.
 - The matrix-multiply-accumulate unit's netlists have not been proved
-  equal to the RTL. `make equivalence BLOCK=mma` was started but did not get
-  past the synthesis of the layout size on a fully loaded machine. Its
-  gate-level run has not been made either, because the unit's standalone
-  testbench `tb_mma` is not yet in the tree. The reset check
-  `dv/gate/tb_mma_gate_reset.sv` passes on the RTL in the simulator.
+  equal to the RTL. `make equivalence BLOCK=mma` was started on the earlier
+  RTL and stopped when M1 changed, before any proof had run. Its gate-level
+  run (`make gatesim BLOCK=mma`) has not been made either. The reset check
+  `dv/gate/tb_mma_gate_reset.sv` passes on the earlier RTL in the
+  simulator.
 - The load-store unit's result proof shows that no second result and no
   result without an accepted micro-op can occur, and that no micro-op leaves
   the table without its result. That a result arrives at all is left to the
