@@ -243,13 +243,14 @@ in its constraints.
 
 Matrix-multiply-accumulate unit. Its physical figures come from the unit
 alone, at the full size (32 lanes) for synthesis and at the layout size
-(16 lanes) for everything else. They were measured on the unit's RTL
-before M1 of the dot-product lane was changed to end in carry-save form,
-and the layout has not been run again since that change.
+(16 lanes) for everything else. The synthesis figure is of the present
+RTL. The layout figures were measured on the RTL before M1 of the
+dot-product lane was changed to end in carry-save form, and the layout has
+not been run again since that change.
 
 | Result | Target | Measured | Measured by |
 |---|---|---|---|
-| Full-size synthesis, worst setup slack at 400 MHz, slow corner | at least 250 ps (10% of the period) | +220.7 ps with 89,855 cells, netlist built for 2,150 ps (missed, see Known issues) | `make synth BLOCK=mma` |
+| Full-size synthesis, worst setup slack at 400 MHz, slow corner | at least 250 ps (10% of the period) | +236.5 ps with 103,838 cells, netlist built for 2,150 ps (missed, see Known issues) | `make synth BLOCK=mma` |
 | Layout at 16 lanes: routed nets, router DRC | all routed, 0 violations | 61,902 of 61,902 routed, 0 violations | `make pnr BLOCK=mma` |
 | Layout setup slack, WC and BC | 0 or more | +404.7 ps and +1,001.1 ps | `make pnr BLOCK=mma` |
 | Layout hold slack, WC and BC | 0 or more | +34.4 ps and +7.9 ps | `make pnr BLOCK=mma` |
@@ -287,17 +288,15 @@ to 211.8 ps at the slow corner.
   fault checks into the PMT's fault record. One attempt with a head register
   in the port buffer and the range check beside the add reached +92.6 ps and
   was not taken in.
-- The matrix-multiply-accumulate unit's full-size synthesis keeps +220.7 ps
+- The matrix-multiply-accumulate unit's full-size synthesis keeps +236.5 ps
   of setup slack, short of the 250 ps margin. The worst path runs from the
-  pass flop of the sequencer through the A-row pass multiplexer into the
-  products and a partial sum of M1 (`u_seq.second_pass_r` to
-  `g_dot[6].u_dot.partial_r[78]`), and the add of C in M2 follows at
-  +274.6 ps. The synthesis trades the time it is given for area, down to
-  ripple-carry adders, until the arrival meets the 2,150 ps build period,
-  and the report then also pays the flop's setup time of about 30 ps. A
-  build at high effort reached +191.4 ps. A fix in the RTL has to make the
-  smallest form of each stage short, for example by ending M1 in carry-save
-  form.
+  APB address through the register read multiplexer to the read data
+  (`i_paddr[6]` to `o_prdata[28]`), a port-to-port path. M1 and M2 keep
+  +376.8 ps and +393.5 ps since M1 ends in carry-save form. Before that
+  change the worst path ran from the sequencer's pass flop into M1's
+  partial sums at +220.7 ps, and a build at high effort reached only
+  +191.4 ps, because the synthesis trades the time it is given for area
+  until the arrival meets the 2,150 ps build period.
 - The matrix-multiply-accumulate unit's clock tree is smaller than the
   other blocks', and its smallest insertion delay is 108.8 ps at the fast
   corner, below the 150 ps of neighbour latency that its layout constraints
