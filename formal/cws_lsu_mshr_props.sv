@@ -5,51 +5,53 @@ module cws_lsu_mshr_props
   import cws_pkg::NUM_LANES;
   import cws_lsu_pkg::*;
 (
-    input logic                                                                      i_clk,
-    input logic                                                                      i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
     // A3 outcome
-    input logic                                                                      allocate,
-    input logic                                                                      merge,
-    input logic             [                MSHR_W-1:0]                             free_mshr,
-    input logic             [                MSHR_W-1:0]                             open_mshr,
-    input lsu_line_access_t                                                          i_access,
-    input logic                                                                      fill_active,
-    input logic                                                                      fill_first,
-    input logic             [                MSHR_W-1:0]                             fill_mshr,
+    input logic allocate,
+    input logic merge,
+    input logic [MSHR_W-1:0] free_mshr,
+    input logic [MSHR_W-1:0] open_mshr,
+    input lsu_line_access_t i_access,
+    input logic fill_active,
+    input logic fill_first,
+    input logic [MSHR_W-1:0] fill_mshr,
     // Line handed to the table at A5
-    input logic                                                                      a5_valid_r,
-    input logic                                                                      a5_fill_r,
-    input logic             [                MSHR_W-1:0]                             a5_mshr_r,
-    input lsu_line_result_t                                                          a5_result_r,
+    input logic a5_valid_r,
+    input logic a5_fill_r,
+    input logic [MSHR_W-1:0] a5_mshr_r,
+    input lsu_line_result_t a5_result_r,
     // MSHR state
-    input logic             [             NUM_MSHRS-1:0]                             mshr_live_r,
-    input logic             [             NUM_MSHRS-1:0]                             mshr_stale_r,
-    input logic             [             NUM_MSHRS-1:0]                             mshr_bypass_r,
-    input logic             [             NUM_MSHRS-1:0]                             mshr_closed_r,
-    input logic             [             NUM_MSHRS-1:0][           LINE_ADDR_W-1:0] mshr_line_r,
-    input logic             [             NUM_MSHRS-1:0][$clog2(MSHR_TARGETS+1)-1:0] mshr_count_r,
-    input lsu_target_t      [             NUM_MSHRS-1:0][          MSHR_TARGETS-1:0] mshr_target_r,
+    input logic [NUM_MSHRS-1:0] mshr_live_r,
+    input logic [NUM_MSHRS-1:0] mshr_stale_r,
+    input logic [NUM_MSHRS-1:0] mshr_bypass_r,
+    input logic [NUM_MSHRS-1:0] mshr_closed_r,
+    input logic [NUM_MSHRS-1:0][LINE_ADDR_W-1:0] mshr_line_r,
+    input logic [NUM_MSHRS-1:0][$clog2(MSHR_TARGETS+1)-1:0] mshr_count_r,
+    input lsu_target_t [NUM_MSHRS-1:0][MSHR_TARGETS-1:0] mshr_target_r,
     // Fill buffer and the fill slots of A4 and A5
-    input logic             [          FILL_ENTRIES-1:0][                MSHR_W-1:0] fill_mshr_r,
-    input logic             [  $clog2(FILL_ENTRIES)-1:0]                             fill_head_r,
-    input logic             [  $clog2(FILL_ENTRIES)-1:0]                             fill_tail_r,
-    input logic             [$clog2(FILL_ENTRIES+1)-1:0]                             fill_count_r,
-    input logic             [              TARGET_W-1:0]                             fill_sent_r,
-    input logic                                                                      a4_valid_r,
-    input logic                                                                      a4_fill,
-    input logic                                                                      a4_last,
-    input logic             [                MSHR_W-1:0]                             a4_mshr,
-    input lsu_line_result_t                                                          a4_result,
-    input logic                                                                      a5_last_r,
+    input logic [FILL_ENTRIES-1:0][MSHR_W-1:0] fill_mshr_r,
+    input logic [$clog2(FILL_ENTRIES)-1:0] fill_head_r,
+    input logic [$clog2(FILL_ENTRIES)-1:0] fill_tail_r,
+    input logic [$clog2(FILL_ENTRIES+1)-1:0] fill_count_r,
+    input logic [TARGET_W-1:0] fill_sent_r,
+    input logic [PMT_W-1:0] fill_target_entry,
+    input logic [NUM_LANES-1:0] fill_target_lanes,
+    input logic a4_valid_r,
+    input logic a4_fill,
+    input logic a4_last,
+    input logic [MSHR_W-1:0] a4_mshr,
+    input lsu_line_result_t a4_result,
+    input logic a5_last_r,
     // Memory request queue and the reads the memory side owes
-    input mem_req_t         [          MEMQ_ENTRIES-1:0]                             memq_entry_r,
-    input logic             [  $clog2(MEMQ_ENTRIES)-1:0]                             memq_head_r,
-    input logic             [  $clog2(MEMQ_ENTRIES)-1:0]                             memq_tail_r,
-    input logic             [$clog2(MEMQ_ENTRIES+1)-1:0]                             memq_count_r,
-    input logic             [             NUM_MSHRS-1:0]                             read_open_r,
+    input mem_req_t [MEMQ_ENTRIES-1:0] memq_entry_r,
+    input logic [$clog2(MEMQ_ENTRIES)-1:0] memq_head_r,
+    input logic [$clog2(MEMQ_ENTRIES)-1:0] memq_tail_r,
+    input logic [$clog2(MEMQ_ENTRIES+1)-1:0] memq_count_r,
+    input logic [NUM_MSHRS-1:0] read_open_r,
     // Table
-    input logic             [           PMT_ENTRIES-1:0]                             busy_r,
-    input logic             [           PMT_ENTRIES-1:0][             NUM_LANES-1:0] pending_r
+    input logic [PMT_ENTRIES-1:0] busy_r,
+    input logic [PMT_ENTRIES-1:0][NUM_LANES-1:0] pending_r
 );
 
   localparam int COUNT_W = $clog2(MSHR_TARGETS + 1);
@@ -288,6 +290,41 @@ module cws_lsu_mshr_props
 
     p_record :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) record_ok[m]);
+  end
+
+  // Target read at A3
+  // The fill's target comes from a struct field of an MSHR entry picked by
+  // the MSHR and target numbers. We check that read against a second copy
+  // of the targets, kept and compared with constant indices only, because
+  // the proof tool's reader once got such a computed read wrong.
+  for (genvar m = 0; m < NUM_MSHRS; m++) begin : g_read
+    for (genvar t = 0; t < MSHR_TARGETS; t++) begin : g_target
+      logic [    PMT_W-1:0] entry_r;
+      logic [NUM_LANES-1:0] lanes_r;
+      logic                 write;
+      logic                 read;
+
+      assign write = (allocate && (free_mshr == MSHR_W'(m)) && (t == 0))
+          || (merge && (open_mshr == MSHR_W'(m)) && (armed_r[m] == COUNT_W'(t)));
+      assign read = fill_active && (fill_mshr == MSHR_W'(m)) && (fill_sent_r == TARGET_W'(t));
+
+      always_ff @(posedge i_clk) begin
+        if (write) begin
+          entry_r <= i_access.entry;
+          lanes_r <= i_access.lanes;
+        end
+      end
+
+      p_target_read :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          !read || ((fill_target_entry == entry_r) && (fill_target_lanes == lanes_r)));
+
+      // Strengthening: this copy agrees with the one above for every armed target
+      p_target_copy :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          !mshr_live_r[m] || (COUNT_W'(t) >= armed_r[m])
+          || ((entry_r == target_entry_r[m][t]) && (lanes_r == target_lanes_r[m][t])));
+    end
   end
 
 `ifdef CWS_LSU_PROOF_COVER
