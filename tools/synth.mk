@@ -34,11 +34,13 @@ SYNTH_SIZE ?= full
 SYNTH_DEFINES_full := CWS_ASAP7_MACROS
 SYNTH_DEFINES_layout := CWS_ASAP7_MACROS CWS_SIZE_LAYOUT
 SYNTH_REPORT_BLOCK := top
-# Worst setup slack that a full check asks for, in ps
-SYNTH_SETUP_MARGIN := 0
-# Period that the netlist is built for, in ps, where the script reads it;
-# empty builds for the constraints' own clock
-SYNTH_BUILD_PERIOD :=
+# Worst setup slack that a full check asks for, in ps: the architecture's
+# 10% of the 2,500 ps period, for either block
+SYNTH_SETUP_MARGIN := 250
+# Period that the netlist is built for, in ps: the period less the setup
+# uncertainty and the margin. At the constraints' own clock the synthesis
+# trades every picosecond past zero for area and leaves no margin.
+SYNTH_BUILD_PERIOD := 2150
 
 ifeq ($(BLOCK),lsu)
 SYNTH_TOP := cws_lsu
@@ -47,12 +49,6 @@ SYNTH_PARAMETERS :=
 SYNTH_SDC := syn/lsu_constraints.sdc
 SYNTH_SCRIPT := tools/synth_lsu.tcl
 SYNTH_REPORT_BLOCK := lsu
-# The architecture's 10% of the 2,500 ps period
-SYNTH_SETUP_MARGIN := 250
-# The period less the setup uncertainty and the margin. At the constraints'
-# own clock the synthesis trades every picosecond past zero for area and
-# leaves no margin.
-SYNTH_BUILD_PERIOD := 2150
 BUILD_TAG := -lsu
 endif
 

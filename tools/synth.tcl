@@ -59,12 +59,18 @@ set_reset_inputs $reset
 set_design_rules -no_loops -same_polarity
 read_sdc $sdc_file
 
-# Inner stages for the equivalence check, when a folder is given
-set stage_options {}
-if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
-  lappend stage_options -stages $::env(SYNTH_STAGES)
+# The netlist is built for a shorter period than the constraints give, so
+# that the margin is spent on faster logic and not traded for area. Every
+# report still times against the constraints. The inner stages guide the
+# equivalence check, when a folder is given.
+set build_options {}
+if {[info exists ::env(SYNTH_BUILD_PERIOD)] && $::env(SYNTH_BUILD_PERIOD) ne ""} {
+  lappend build_options -period $::env(SYNTH_BUILD_PERIOD)
 }
-synthesize -effort $effort {*}$stage_options
+if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
+  lappend build_options -stages $::env(SYNTH_STAGES)
+}
+synthesize -effort $effort {*}$build_options
 write_netlist $out/$top.v
 
 # Figures
@@ -92,6 +98,9 @@ close $handle
 # Worst paths, whole and one line each
 report_checks -path_count $path_count -digits 1 > $out/paths.txt
 report_checks -path_count 1000 -slack_max 0 -format end -digits 1 > $out/failing_ends.txt
+if {[info exists ::env(SYNTH_SETUP_MARGIN)] && $::env(SYNTH_SETUP_MARGIN) ne ""} {
+  report_checks -path_count 5000 -slack_max $::env(SYNTH_SETUP_MARGIN) -format end -digits 1 > $out/margin_ends.txt
+}
 
 # Issue pick, into and out of the scheduler's registers
 set scheduler [get_cells u_scheduler.*]
