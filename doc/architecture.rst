@@ -801,6 +801,9 @@ LSU budgets
      - About 46 k. PMT data 16 k, PMT lane offsets, sizes, pending bits,
        headers and acknowledge counts about 5.5 k, memory queue 4.7 k, MSHRs
        about 3 k, tags about 5 k, pipeline and skid registers about 12 k.
+       The front units (A0 to A2, with the port and A2/A3 skid buffers) hold
+       about 16,400 flops on their own, above the 12 k for all pipeline and
+       skid registers, and this is accepted.
    * - Macros
      - Four for the L1 data and one per shared bank.
    * - Memory port

@@ -309,8 +309,6 @@ in its constraints.
 - Load-store unit: its counters `HITS`, `MISSES`, `MERGES`, `MSHR_FULL` and
   `MEM_STALL` depend on timing, so the tests check only the relations between
   them. The merge counts of the cover points come from the `MERGES` register.
-- Load-store unit: the front units alone hold about 16,400 flops, above the
-  12,000 that the architecture budgets for all pipeline and skid registers.
 - Load-store unit: the specification bounds how long `o_mem_resp_ready` can
   stay low only as finite, so the tests check it with a time-out.
 - Load-store unit: the eviction test reads pseudo-LRU as never replacing the
