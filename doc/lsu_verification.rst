@@ -351,6 +351,8 @@ The harness constrains the inputs as follows. The one further assumption of
        only with every earlier target served, frees only after its last
        target, and takes merges only before its fill reaches the lookup and
        while a target is free. At most one MSHR of a line is open to merges.
+       The target that the fill reads at A3 equals a copy of the targets
+       that the checks keep and read with constant indices only.
      - induction, depth 3
      - The check that a served target's lanes are still pending in the PMT,
        which needs invariants over the split and the shared path.
@@ -425,6 +427,12 @@ themselves.
        accepted before the store is not stale after the store passed the
        lookup. Run without the invariants, ``p_install`` and ``p_fresh``
        fail at step 9, when that load's fill installs the line.
+
+The copy with constant indices is there because the proof tool's reader
+once got a struct field of an array element at a computed index wrong, and
+the L1 reads its targets that way. With the read changed by hand to always
+take the first target, ``p_target_read`` fails at step 9 of
+``lsu_mshr.trace``.
 
 The simulation checkers catch p04 too. With it applied, ``a_fresh`` of
 ``cws_lsu_fill_sva`` stops ``lsu_store_fill_in_flight`` at the proof size at

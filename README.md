@@ -270,9 +270,12 @@ in its constraints.
   bounded at depth 22, not proved by induction, and holds at the full size
   only as a simulation check. The proofs start from reset in the first cycle
   only. In one draft of a proof harness the proof tool's reader gave a wrong
-  value for a struct field of an array element picked by a computed index.
-  The harnesses now index with constants, but the L1 reads its MSHR targets
-  that way, and whether the proofs see that read correctly was not checked.
+  value for a struct field of an array element picked by a computed index,
+  so the harnesses index with constants. The L1 reads its MSHR targets that
+  way, and `lsu_mshr` checks that read against a copy of the targets kept
+  with constant indices. The read agrees in all three tasks, and a planted
+  wrong read fails the trace task, so the reader's fault does not show in
+  the RTL as it stands. It was not pinned down further.
 - Five of the load-store unit's mutants (m54, m55, m60, m61 and m66) are
   caught only by the testbench's watchdog or an RTL assertion, not by a
   port check of the reference model.
