@@ -114,16 +114,19 @@ elab:
 	if [ $$status -ne 0 ]; then echo "elab: FAILED"; exit 1; fi; \
 	echo "elab: passed"
 
-# One runner builds and runs every testbench, BUILD_JOBS compile jobs a
-# Verilator build, and ends with a line "N passed, N failed". Four jobs a
-# build keep two builds at once on eight cores, since a top-level model's
-# compile takes several GB.
-BUILD_JOBS ?= 4
+# One runner builds and runs every testbench on TEST_JOBS cores, with
+# BUILD_JOBS compile jobs a Verilator build, and ends with a line "N passed,
+# N failed". Both follow the core count: eight cores build two models at
+# once with four jobs each, and two cores build one at a time with both. The
+# runner also keeps the builds at once within the memory, since a top-level
+# model's build peaks at about 9 GB with four jobs.
+TEST_JOBS ?= $(NPROC)
+BUILD_JOBS ?= $(shell n=$(NPROC); echo $$((n < 4 ? n : 4)))
 
 test:
 	$(call need,$(TOOLS_TEST))
 	@mkdir -p $(BUILD)/test
-	@BUILD_DIR=$(BUILD)/test JOBS=$(NPROC) BUILD_JOBS=$(BUILD_JOBS) \
+	@BUILD_DIR=$(BUILD)/test JOBS=$(TEST_JOBS) BUILD_JOBS=$(BUILD_JOBS) \
 	  VERILATOR_BUILD='$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(COVERAGE_FLAGS)' \
 	  VERILATOR_RUN='$(call VERILATOR_RUN,{seed})' \
 	  SIM_TEST='$(call SIM_TEST,{files},{top},{seed})' \

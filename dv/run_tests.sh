@@ -6,6 +6,11 @@ cd "$(dirname "$0")/.."
 out=${BUILD_DIR:-build/test}
 jobs=${JOBS:-$(nproc)}
 build_jobs=${BUILD_JOBS:-2}
+# Builds at once, at most one for every 10 GB of memory
+build_memory_gb=${BUILD_MEMORY_GB:-10}
+memory_gb=$(awk '/^MemTotal:/ { print int($2 / 1048576) }' /proc/meminfo)
+build_limit=$((memory_gb / build_memory_gb))
+((build_limit >= 1)) || build_limit=1
 timeout_s=${TEST_TIMEOUT:-1200}
 : "${VERILATOR_BUILD:?set by make test}" "${VERILATOR_RUN:?set by make test}" "${SIM_TEST:?set by make test}"
 
@@ -218,30 +223,73 @@ do_run() {
   echo "$name|${r_label[$index]}|$verdict|$log|$((SECONDS - start))" >"$out/results/$(printf %04d "$index")"
 }
 
-# Builds go first, largest first as listed, with the simulator runs behind
-# them. A finished build puts its runs at the end of the queue.
+# Scheduling. Every waiting item has a rank, and the loop starts the items
+# in rank order while they fit in the free slots. The testbench builds of
+# the table come first, largest first as listed, since they take longest and
+# every run waits for one. The long runs of a built testbench (random, long
+# and perf tests) follow, so that the last of them does not start late, then
+# the unit testbench builds and then every other run.
 queue=()
-for index in "${!b_label[@]}"; do
-  queue+=("b $index")
-done
+sort_queue=0
 declare -A queued=()
+
+enqueue() {
+  local rank=$1 kind=$2 index=$3
+  queue+=("$rank $kind $index")
+  sort_queue=1
+  [[ $kind == r ]] && queued[$index]=1
+  return 0
+}
+
+run_rank() {
+  local name=${r_name[$1]##*/}
+  case $name in
+    *random* | *long* | *perf*) echo 1 ;;
+    *) echo 3 ;;
+  esac
+}
+
+for index in "${!b_label[@]}"; do
+  if [[ ${b_dir[$index]} == "$out/units" ]]; then
+    enqueue 2 b "$index"
+  else
+    enqueue 0 b "$index"
+  fi
+done
 for index in "${sim_runs[@]}"; do
-  queue+=("r $index")
-  queued[$index]=1
+  enqueue 3 r "$index"
 done
 
 declare -A running=()
 free=$jobs
+builds_running=0
 start=$SECONDS
-echo "${#b_label[@]} builds, ${#r_name[@]} runs, $jobs slots, $build_jobs a build"
+echo "${#b_label[@]} builds, ${#r_name[@]} runs, $jobs slots, $build_jobs a build, at most $build_limit builds at once"
 while ((${#queue[@]} || ${#running[@]})); do
-  while ((${#queue[@]})); do
-    read -r kind index <<<"${queue[0]}"
+  if ((sort_queue)); then
+    mapfile -t queue < <(printf '%s\n' "${queue[@]}" | sort -s -n -k 1,1)
+    sort_queue=0
+  fi
+  waiting=()
+  for ((position = 0; position < ${#queue[@]}; position++)); do
+    item=${queue[$position]}
+    index=${item##* }
+    kind=${item#* }
+    kind=${kind%% *}
     cost=1
     [[ $kind == b ]] && cost=$build_jobs
-    ((cost <= free || ${#running[@]} == 0)) || break
-    queue=("${queue[@]:1}")
+    # A build past the memory limit waits without holding up the runs, and
+    # an item without room holds up every item behind it
+    if [[ $kind == b ]] && ((builds_running >= build_limit)); then
+      waiting+=("$item")
+      continue
+    fi
+    if ((cost > free && ${#running[@]} > 0)); then
+      waiting+=("${queue[@]:position}")
+      break
+    fi
     if [[ $kind == b ]]; then
+      builds_running=$((builds_running + 1))
       do_build "$index" &
     else
       do_run "$index" &
@@ -249,6 +297,7 @@ while ((${#queue[@]} || ${#running[@]})); do
     running[$!]="$kind $index $cost"
     free=$((free - cost))
   done
+  queue=("${waiting[@]}")
   wait -n -p finished
   status=$?
   [[ -n ${running[$finished]:-} ]] || continue
@@ -256,12 +305,12 @@ while ((${#queue[@]} || ${#running[@]})); do
   unset "running[$finished]"
   free=$((free + cost))
   [[ $kind == b ]] || continue
+  builds_running=$((builds_running - 1))
   log=${b_dir[$index]}/${b_top[$index]}.build.log
   if ((status == 0)); then
     echo "built ${b_label[$index]} in $(cat "${b_dir[$index]}/${b_top[$index]}.seconds") s"
     for run in ${b_runs[$index]}; do
-      queue+=("r $run")
-      queued[$run]=1
+      enqueue "$(run_rank "$run")" r "$run"
     done
   else
     count=$(wc -w <<<"${b_runs[$index]}")

@@ -127,10 +127,20 @@ targets and reports every failure before it stops:
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds and the load-store unit at the full, layout and proof sizes. Every waiver is in the `Makefile` with its reason. |
 | `make elab` | Synthesis reads both builds and the load-store unit at the full size, with and without the ASAP7 macros, and at the layout size, and refuses latches, combinational loops and undriven or multiply driven nets. |
-| `make test` | `dv/run_tests.sh` builds every testbench once, with coverage counting, two builds at a time: the unit testbenches, the top-level testbench of each build, the load-store unit's standalone testbench at the full and proof sizes with the unit's proof checkers bound in, and the issue stage's testbench with the load-store unit on its LSU port (both builds). It runs every test of `dv/tests/tests.txt` (stack build), `dv/tests/tests_barrier.txt` (barrier build) and `dv/lsu/tests*.txt`, runs a short subset again under the simulator, and prints `N passed, N failed` over everything. |
+| `make test` | `dv/run_tests.sh` builds every testbench once, with coverage counting: the unit testbenches, the top-level testbench of each build, the load-store unit's standalone testbench at the full and proof sizes with the unit's proof checkers bound in, and the issue stage's testbench with the load-store unit on its LSU port (both builds). It runs every test of `dv/tests/tests.txt` (stack build), `dv/tests/tests_barrier.txt` (barrier build) and `dv/lsu/tests*.txt`, runs a short subset again under the simulator, and prints `N passed, N failed` over everything. |
 | `make formal` | SymbiYosys proofs of the issue stage and the load-store unit at the proof size, each by induction or to a stated depth, including the read-order proof. |
 | `make mutants` | Runs the planted one-line RTL faults of `mutants/mutants.tsv` (deliberate test bugs, applied to copies only) against their tests. |
 | `make coverage` | Line and branch coverage of each build's RTL from the data that `make test` leaves, with the exclusions of `coverage/exclusions*.txt`, and the test plan's cover points. It runs `make test` first when there is no data. |
+
+`make test` keeps every core busy (`TEST_JOBS`, the core count by default).
+Each Verilator build takes up to four of them for its compile jobs
+(`BUILD_JOBS`), so eight cores build two models at once and two cores one
+at a time. The runner also starts no more builds at once than one for each
+10 GB of memory, because the build of a top-level model peaks at about
+9 GB with four jobs (the stack build's testbench, built as `make test`
+builds it). It starts the large testbench builds first, as they
+are listed in `dv/run_tests.sh`, then the random, long and perf runs of
+each built testbench, then the unit testbench builds and the other runs.
 
 Tests listed in `dv/tests/known_issues.txt` still run. Their failures are
 reported as known issues and do not fail `make test`. Any other failure, a
