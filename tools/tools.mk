@@ -3,7 +3,10 @@
 # Open tools
 VERILATOR ?= verilator
 VERILATOR_LINT_FLAGS ?= --lint-only -Wall --quiet-stats
-VERILATOR_SIM_FLAGS ?= --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique
+# The models' fast path is compiled with -Og in place of Verilator's -Os.
+# A file of the top-level model then compiles in 48 s in place of 82 s, and
+# the long tests take about 12% more user time.
+VERILATOR_SIM_FLAGS ?= --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique -MAKEFLAGS OPT_FAST=-Og
 # Run-time options of a Verilator test binary, $(1) seed
 VERILATOR_RUN = +verilator+seed+$(1) +verilator+rand+reset+2
 
