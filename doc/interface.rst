@@ -1969,9 +1969,18 @@ The unit keeps these rules on ids.
   reused only after every acknowledge of the earlier micro-op has been taken.
 
 The unit takes every response within a bounded time whatever its other ports
-do. With ``i_mem_req_ready`` and ``i_result_ready`` held low, every response
-offered is still taken. A response whose id and kind match no outstanding
-request breaks the contract, and the unit's behaviour is then undefined.
+do. ``o_mem_resp_ready`` is low only while the fill buffer holds two read
+responses. The buffer passes one target of its oldest line to the lookup in
+every cycle, and it only becomes full in a cycle in which that line passes a
+target. Out of reset, ``o_mem_resp_ready`` therefore stays low for at most
+``MSHR_TARGETS`` - 1 cycles in a row (3 at the full size), and a response
+offered while it is low waits at most that long. The bound holds with
+``i_mem_req_ready`` and ``i_result_ready`` held low, because a line that
+has passed the lookup goes on to the PMT without waiting for results to be
+taken.
+
+A response whose id and kind match no outstanding request breaks the
+contract, and the unit's behaviour is then undefined.
 
 Errors
 ~~~~~~

@@ -152,9 +152,35 @@ module cws_lsu_memq
   assert property (@(posedge i_clk) !i_rst_n |-> !o_mem_resp_ready)
   else $error("cws_lsu_memq: response ready high in reset");
 
+  // Response ready stays low for at most MSHR_TARGETS - 1 cycles in a row.
+  // The fill buffer fills up only in a cycle in which its oldest line passes
+  // a target, and it then passes one target a cycle whatever the result
+  // port does.
+  localparam int READY_LOW_MAX = MSHR_TARGETS - 1;
+  localparam int LOW_W = $clog2(MSHR_TARGETS + 1);
+
+  logic [LOW_W-1:0] ready_low_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || o_mem_resp_ready) begin
+      ready_low_r <= '0;
+    end else if (ready_low_r != LOW_W'(MSHR_TARGETS)) begin
+      ready_low_r <= ready_low_r + LOW_W'(1);
+    end
+  end
+
+  a_ready_low_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !o_mem_resp_ready |-> (ready_low_r < LOW_W'(READY_LOW_MAX)))
+  else $error("cws_lsu_memq: response ready low for more than %0d cycles", READY_LOW_MAX);
+
   // Cover points
   c_queue_full :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) count_r == COUNT_W'(MEMQ_ENTRIES));
+
+  c_ready_low_bound :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      !o_mem_resp_ready && (ready_low_r == LOW_W'(READY_LOW_MAX - 1)));
 `endif
 
 endmodule
