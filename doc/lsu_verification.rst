@@ -70,8 +70,9 @@ The checks run in every test:
 * A result or memory request stays unchanged until it is taken.
   ``o_req_ready`` and ``o_mem_resp_ready`` do not move between the falling
   edge, where the inputs change, and the rising edge.
-* At most ``PMT_ENTRIES`` micro-ops are in flight, and a memory response
-  waits at most 64 cycles to be taken. The 64 is the testbench's own bound.
+* At most ``PMT_ENTRIES`` micro-ops are in flight, and out of reset
+  ``o_mem_resp_ready`` stays low for at most ``MSHR_TARGETS`` - 1 cycles in
+  a row, the specification's bound.
 * During reset every ready output and ``o_error_valid`` are low, and the
   result and memory request valids are low from the second edge. In the
   first cycle after reset ``o_req_ready`` and ``o_mem_resp_ready`` are high.
@@ -166,6 +167,10 @@ the proof-size runs, one ``NAME SEED`` a line.
      - The result port held until the table is full; memory answers taken
        while the result port and the request channel are held,
        ``MEM_STALL``
+   * - ``lsu_mem_resp_ready_bound``
+     - Every MSHR holding all its targets, answered back to back while the
+       result port is held, so that ``o_mem_resp_ready`` stays low for
+       exactly the bound. The test fails if it never reaches the bound.
    * - ``lsu_mem_errors``
      - Failed reads and writes, alone and in mid-traffic
    * - ``lsu_reset_in_flight``

@@ -1885,402 +1885,234 @@ task automatic test_perf_misses_outstanding();
   final_checks();
 endtask
 
-// One process per test keeps each simulator function small
-string test_names[] = '{
-    "lsu_model_selftest",
-    "lsu_smoke",
-    "lsu_coalesced",
-    "lsu_strides",
-    "lsu_same_address",
-    "lsu_scatter",
-    "lsu_subword_sizes",
-    "lsu_store_byte_overlap",
-    "lsu_lane_faults",
-    "lsu_hit_under_miss",
-    "lsu_merge_limit",
-    "lsu_mshr_limit",
-    "lsu_eviction",
-    "lsu_store_fill_in_flight",
-    "lsu_load_after_store",
-    "lsu_store_completion",
-    "lsu_bypass_load",
-    "lsu_invalidate_mid_traffic",
-    "lsu_l1_disable_mid_traffic",
-    "lsu_store_l1_disabled",
-    "lsu_invalidate_fill_sweep",
-    "lsu_invalidate_other_agent",
-    "lsu_error_clear_same_cycle",
-    "lsu_shared_conflicts",
-    "lsu_shared_subword_stores",
-    "lsu_merge_after_fill",
-    "lsu_error_events",
-    "lsu_result_port_held",
-    "lsu_response_independence",
-    "lsu_mem_errors",
-    "lsu_reset_in_flight",
-    "lsu_apb_regs",
-    "lsu_apb_conventions",
-    "lsu_random",
-    "lsu_random_reset",
-    "lsu_perf_rate",
-    "lsu_perf_shared_loads",
-    "lsu_perf_shared_stores",
-    "lsu_perf_split_lines",
-    "lsu_perf_split_conflicts",
-    "lsu_perf_memory_requests",
-    "lsu_perf_miss_requests",
-    "lsu_perf_hit_latency",
-    "lsu_perf_misses_outstanding"
-};
+// Response ready against its bound. Every MSHR holds all its targets and
+// the memory side answers back to back while the result port is held, so
+// each line in the fill buffer has the most targets to pass.
+task automatic test_mem_resp_ready_bound();
+  int reads;
+  longint start;
+  start_clean();
+  if (NUM_LANES < NUM_MSHRS) begin
+    fail("response ready: fewer lanes than MSHRs");
+    return;
+  end
+  reads = mem.reads;
+  mem.hold_reads = 1;
+  for (int i = 0; i < MSHR_TARGETS; i++) send(make_req(i, LSU_LD_32, addr_lines(1100, NUM_MSHRS)));
+  wait_accepted(accepted + MSHR_TARGETS);
+  wait_reads(reads + NUM_MSHRS);
+  wait_cycles(20);
+  result_hold = 1;
+  resp_low_longest = 0;
+  mem.hold_reads = 0;
+  start = cycle;
+  while (mem.reads_out > 0 && cycle - start < 1000) @(negedge clk);
+  if (mem.reads_out > 0)
+    fail("response ready: read answers were refused while the result port was held");
+  $display("PERF response ready low for at most %0d cycles in a row, bound %0d", resp_low_longest,
+           RESP_READY_LOW_MAX);
+  // The monitor fails any longer run, and a shorter one means the test
+  // missed the case it is for
+  if (resp_low_longest < RESP_READY_LOW_MAX)
+    fail($sformatf(
+         "response ready: longest low run %0d cycles, the test must reach %0d",
+         resp_low_longest,
+         RESP_READY_LOW_MAX
+         ));
+  result_hold = 0;
+  wait_idle();
+  check_counters(0, NUM_MSHRS, NUM_MSHRS * (MSHR_TARGETS - 1));
+  final_checks();
+endtask
 
+// Test selection
+// Each test runs in a fork of its own, so that Verilator compiles it as a
+// function of its own. Called straight from one block, every test would be
+// inlined into a single function that takes the compiler many minutes.
 initial begin
   wait (tests_started);
-  if (test_name == "lsu_model_selftest") begin
-    test_ref_model_selftest();
-    end_test();
-  end
-end
-
-initial begin
-  wait (tests_started);
-  if (test_name == "lsu_smoke") begin
-    test_smoke();
-    end_test();
-  end
-end
-
-initial begin
-  wait (tests_started);
-  if (test_name == "lsu_coalesced") begin
-    test_coalesced();
-    end_test();
-  end
-end
-
-initial begin
-  wait (tests_started);
-  if (test_name == "lsu_strides") begin
-    test_strides();
-    end_test();
-  end
-end
-
-initial begin
-  wait (tests_started);
-  if (test_name == "lsu_same_address") begin
-    test_same_address();
-    end_test();
-  end
-end
-
-initial begin
-  wait (tests_started);
-  if (test_name == "lsu_scatter") begin
-    test_scatter();
-    end_test();
-  end
-end
-
-initial begin
-  wait (tests_started);
-  if (test_name == "lsu_subword_sizes") begin
-    test_subword();
-    end_test();
-  end
-end
-
-initial begin
-  wait (tests_started);
-  if (test_name == "lsu_store_byte_overlap") begin
-    test_store_overlap();
-    end_test();
-  end
-end
-
-initial begin
-  wait (tests_started);
-  if (test_name == "lsu_lane_faults") begin
-    test_lane_faults();
-    end_test();
-  end
-end
-
-initial begin
-  wait (tests_started);
-  if (test_name == "lsu_hit_under_miss") begin
-    test_hit_under_miss();
-    end_test();
-  end
-end
-
-initial begin
-  wait (tests_started);
-  if (test_name == "lsu_merge_limit") begin
-    test_merge_limit();
-    end_test();
-  end
-end
-
-initial begin
-  wait (tests_started);
-  if (test_name == "lsu_mshr_limit") begin
-    test_mshr_limit();
-    end_test();
-  end
-end
-
-initial begin
-  wait (tests_started);
-  if (test_name == "lsu_eviction") begin
-    test_eviction();
-    end_test();
-  end
-end
-
-initial begin
-  wait (tests_started);
-  if (test_name == "lsu_store_fill_in_flight") begin
-    test_store_fill_in_flight();
-    end_test();
-  end
-end
-
-initial begin
-  wait (tests_started);
-  if (test_name == "lsu_load_after_store") begin
-    test_load_after_store();
-    end_test();
-  end
-end
-
-initial begin
-  wait (tests_started);
-  if (test_name == "lsu_store_completion") begin
-    test_store_completion();
-    end_test();
-  end
-end
-
-initial begin
-  wait (tests_started);
-  if (test_name == "lsu_bypass_load") begin
-    test_bypass();
-    end_test();
-  end
-end
-
-initial begin
-  wait (tests_started);
-  if (test_name == "lsu_invalidate_mid_traffic") begin
-    test_invalidate();
-    end_test();
-  end
-end
-
-initial begin
-  wait (tests_started);
-  if (test_name == "lsu_l1_disable_mid_traffic") begin
-    test_l1_disable();
-    end_test();
-  end
-end
-
-initial begin
-  wait (tests_started);
-  if (test_name == "lsu_store_l1_disabled") begin
-    test_store_l1_disabled();
-    end_test();
-  end
-end
-
-initial begin
-  wait (tests_started);
-  if (test_name == "lsu_invalidate_fill_sweep") begin
-    test_invalidate_fill_sweep();
-    end_test();
-  end
-end
-
-initial begin
-  wait (tests_started);
-  if (test_name == "lsu_invalidate_other_agent") begin
-    test_invalidate_other_agent();
-    end_test();
-  end
-end
-
-initial begin
-  wait (tests_started);
-  if (test_name == "lsu_error_clear_same_cycle") begin
-    test_error_clear_same_cycle();
-    end_test();
-  end
-end
-
-initial begin
-  wait (tests_started);
-  if (test_name == "lsu_shared_conflicts") begin
-    test_shared_conflicts();
-    end_test();
-  end
-end
-
-initial begin
-  wait (tests_started);
-  if (test_name == "lsu_shared_subword_stores") begin
-    test_shared_subword_stores();
-    end_test();
-  end
-end
-
-initial begin
-  wait (tests_started);
-  if (test_name == "lsu_merge_after_fill") begin
-    test_review_fill_then_load();
-    end_test();
-  end
-end
-
-initial begin
-  wait (tests_started);
-  if (test_name == "lsu_error_events") begin
-    test_review_error_events();
-    end_test();
-  end
-end
-
-initial begin
-  wait (tests_started);
-  if (test_name == "lsu_result_port_held") begin
-    test_result_port_held();
-    end_test();
-  end
-end
-
-initial begin
-  wait (tests_started);
-  if (test_name == "lsu_response_independence") begin
-    test_response_independence();
-    end_test();
-  end
-end
-
-initial begin
-  wait (tests_started);
-  if (test_name == "lsu_mem_errors") begin
-    test_mem_errors();
-    end_test();
-  end
-end
-
-initial begin
-  wait (tests_started);
-  if (test_name == "lsu_reset_in_flight") begin
-    test_reset_in_flight();
-    end_test();
-  end
-end
-
-initial begin
-  wait (tests_started);
-  if (test_name == "lsu_apb_regs") begin
-    test_apb_regs();
-    end_test();
-  end
-end
-
-initial begin
-  wait (tests_started);
-  if (test_name == "lsu_apb_conventions") begin
-    test_apb_conventions();
-    end_test();
-  end
-end
-
-initial begin
-  wait (tests_started);
-  if (test_name == "lsu_random") begin
-    random_traffic(3000, 0);
-    end_test();
-  end
-end
-
-initial begin
-  wait (tests_started);
-  if (test_name == "lsu_random_reset") begin
-    random_traffic(3000, 1);
-    end_test();
-  end
-end
-
-initial begin
-  wait (tests_started);
-  if (test_name == "lsu_perf_rate") begin
-    test_perf_global_hits();
-    end_test();
-  end
-end
-
-initial begin
-  wait (tests_started);
-  if (test_name == "lsu_perf_shared_loads") begin
-    test_perf_shared(0);
-    end_test();
-  end
-end
-
-initial begin
-  wait (tests_started);
-  if (test_name == "lsu_perf_shared_stores") begin
-    test_perf_shared(1);
-    end_test();
-  end
-end
-
-initial begin
-  wait (tests_started);
-  if (test_name == "lsu_perf_split_lines") begin
-    test_perf_split(0);
-    end_test();
-  end
-end
-
-initial begin
-  wait (tests_started);
-  if (test_name == "lsu_perf_split_conflicts") begin
-    test_perf_split(1);
-    end_test();
-  end
-end
-
-initial begin
-  wait (tests_started);
-  if (test_name == "lsu_perf_memory_requests") begin
-    test_perf_memory_requests();
-    end_test();
-  end
-end
-
-initial begin
-  wait (tests_started);
-  if (test_name == "lsu_perf_miss_requests") begin
-    test_perf_miss_requests();
-    end_test();
-  end
-end
-
-initial begin
-  wait (tests_started);
-  if (test_name == "lsu_perf_hit_latency") begin
-    test_perf_hit_latency();
-    end_test();
-  end
-end
-
-initial begin
-  wait (tests_started);
-  if (test_name == "lsu_perf_misses_outstanding") begin
-    test_perf_misses_outstanding();
-    end_test();
-  end
+  case (test_name)
+    "lsu_model_selftest":
+    fork
+      test_ref_model_selftest();
+    join
+    "lsu_smoke":
+    fork
+      test_smoke();
+    join
+    "lsu_coalesced":
+    fork
+      test_coalesced();
+    join
+    "lsu_strides":
+    fork
+      test_strides();
+    join
+    "lsu_same_address":
+    fork
+      test_same_address();
+    join
+    "lsu_scatter":
+    fork
+      test_scatter();
+    join
+    "lsu_subword_sizes":
+    fork
+      test_subword();
+    join
+    "lsu_store_byte_overlap":
+    fork
+      test_store_overlap();
+    join
+    "lsu_lane_faults":
+    fork
+      test_lane_faults();
+    join
+    "lsu_hit_under_miss":
+    fork
+      test_hit_under_miss();
+    join
+    "lsu_merge_limit":
+    fork
+      test_merge_limit();
+    join
+    "lsu_mshr_limit":
+    fork
+      test_mshr_limit();
+    join
+    "lsu_eviction":
+    fork
+      test_eviction();
+    join
+    "lsu_store_fill_in_flight":
+    fork
+      test_store_fill_in_flight();
+    join
+    "lsu_load_after_store":
+    fork
+      test_load_after_store();
+    join
+    "lsu_store_completion":
+    fork
+      test_store_completion();
+    join
+    "lsu_bypass_load":
+    fork
+      test_bypass();
+    join
+    "lsu_invalidate_mid_traffic":
+    fork
+      test_invalidate();
+    join
+    "lsu_l1_disable_mid_traffic":
+    fork
+      test_l1_disable();
+    join
+    "lsu_store_l1_disabled":
+    fork
+      test_store_l1_disabled();
+    join
+    "lsu_invalidate_fill_sweep":
+    fork
+      test_invalidate_fill_sweep();
+    join
+    "lsu_invalidate_other_agent":
+    fork
+      test_invalidate_other_agent();
+    join
+    "lsu_error_clear_same_cycle":
+    fork
+      test_error_clear_same_cycle();
+    join
+    "lsu_shared_conflicts":
+    fork
+      test_shared_conflicts();
+    join
+    "lsu_shared_subword_stores":
+    fork
+      test_shared_subword_stores();
+    join
+    "lsu_merge_after_fill":
+    fork
+      test_review_fill_then_load();
+    join
+    "lsu_error_events":
+    fork
+      test_review_error_events();
+    join
+    "lsu_result_port_held":
+    fork
+      test_result_port_held();
+    join
+    "lsu_response_independence":
+    fork
+      test_response_independence();
+    join
+    "lsu_mem_resp_ready_bound":
+    fork
+      test_mem_resp_ready_bound();
+    join
+    "lsu_mem_errors":
+    fork
+      test_mem_errors();
+    join
+    "lsu_reset_in_flight":
+    fork
+      test_reset_in_flight();
+    join
+    "lsu_apb_regs":
+    fork
+      test_apb_regs();
+    join
+    "lsu_apb_conventions":
+    fork
+      test_apb_conventions();
+    join
+    "lsu_random":
+    fork
+      random_traffic(3000, 0);
+    join
+    "lsu_random_reset":
+    fork
+      random_traffic(3000, 1);
+    join
+    "lsu_perf_rate":
+    fork
+      test_perf_global_hits();
+    join
+    "lsu_perf_shared_loads":
+    fork
+      test_perf_shared(0);
+    join
+    "lsu_perf_shared_stores":
+    fork
+      test_perf_shared(1);
+    join
+    "lsu_perf_split_lines":
+    fork
+      test_perf_split(0);
+    join
+    "lsu_perf_split_conflicts":
+    fork
+      test_perf_split(1);
+    join
+    "lsu_perf_memory_requests":
+    fork
+      test_perf_memory_requests();
+    join
+    "lsu_perf_miss_requests":
+    fork
+      test_perf_miss_requests();
+    join
+    "lsu_perf_hit_latency":
+    fork
+      test_perf_hit_latency();
+    join
+    "lsu_perf_misses_outstanding":
+    fork
+      test_perf_misses_outstanding();
+    join
+    default: fail($sformatf("unknown test %s", test_name));
+  endcase
+  end_test();
 end

@@ -111,11 +111,11 @@ module tb_lsu;
   vres_t             held_result;
   row_data_t         held_data;
 
-  // A response left waiting this long breaks the unit's bound on taking
-  // responses. The bound is the testbench's own, well above a fill's
-  // passage through the pipeline.
-  localparam int RESP_WAIT_LIMIT = 64;
-  int                       resp_wait;
+  // Response ready may stay low for at most MSHR_TARGETS - 1 cycles in a
+  // row out of reset
+  localparam int RESP_READY_LOW_MAX = MSHR_TARGETS - 1;
+  int                       resp_low_run;
+  int                       resp_low_longest;
 
   // Memory request stability and order
   bit                       mem_req_was_held;
@@ -226,6 +226,7 @@ module tb_lsu;
       if (!rst_prev && (result_valid !== 1'b0 || mem_req_valid !== 1'b0))
         fail("reset: a valid output is high after the first edge in reset");
       rst_prev = 1'b0;
+      resp_low_run = 0;
       result_was_held = 1'b0;
       mem_req_was_held = 1'b0;
       cover_pulse <= '0;
@@ -365,10 +366,11 @@ module tb_lsu;
       held_mem_req = mem_req;
     end
 
-    // Memory response channel, with a bound on how long a response waits
-    resp_wait = (mem_resp_valid && mem_resp_ready !== 1'b1) ? resp_wait + 1 : 0;
-    if (resp_wait == RESP_WAIT_LIMIT)
-      fail($sformatf("memory: a response waited %0d cycles to be taken", RESP_WAIT_LIMIT));
+    // Memory response channel, with the bound on response ready
+    resp_low_run = (mem_resp_ready !== 1'b1) ? resp_low_run + 1 : 0;
+    if (resp_low_run > resp_low_longest) resp_low_longest = resp_low_run;
+    if (resp_low_run == RESP_READY_LOW_MAX + 1)
+      fail($sformatf("memory: o_mem_resp_ready low for more than %0d cycles", RESP_READY_LOW_MAX));
     if (mem_resp_valid && mem_resp_ready === 1'b1) begin
       int owner;
       if (mem.present.resp.error && !mem.present.resp.write) cover_next.mem_read_error = 1'b1;
@@ -553,7 +555,6 @@ module tb_lsu;
         writes_sent.delete();
         acks_owed.delete();
         counters_cleared_cycle = cycle;
-        resp_wait = 0;
         reconcile_memory();
         model.reset();
         mem.reset();
@@ -921,7 +922,7 @@ module tb_lsu;
 
   `include "cws_lsu_tb_tests.svh"
 
-  // Test selection
+  // Environment and reset
   initial begin
     rst_n = 1'b0;
     req_valid = 1'b0;
@@ -959,7 +960,8 @@ module tb_lsu;
     reads_base = 0;
     counters_paused = 1'b0;
     counters_cleared_cycle = 0;
-    resp_wait = 0;
+    resp_low_run = 0;
+    resp_low_longest = 0;
     reset_left = 0;
     release_pending = 1'b0;
     in_reset = 1'b0;
@@ -982,10 +984,6 @@ module tb_lsu;
     reset_registers();
     env_ready = 1'b1;
     do_reset(5);
-    if (!(test_name inside {test_names})) begin
-      fail($sformatf("unknown test %s", test_name));
-      end_test();
-    end
     tests_started = 1'b1;
   end
 

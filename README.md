@@ -322,8 +322,6 @@ in its constraints.
 - Load-store unit: its counters `HITS`, `MISSES`, `MERGES`, `MSHR_FULL` and
   `MEM_STALL` depend on timing, so the tests check only the relations between
   them. The merge counts of the cover points come from the `MERGES` register.
-- Load-store unit: the specification bounds how long `o_mem_resp_ready` can
-  stay low only as finite, so the tests check it with a time-out.
 - Load-store unit: the eviction test reads pseudo-LRU as never replacing the
   line used last, which the specification implies but does not state.
 - The proofs' checkers are bound into the load-store unit's standalone
