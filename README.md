@@ -141,6 +141,8 @@ at a time. The runner also starts no more builds at once than one for each
 builds it). It starts the large testbench builds first, as they
 are listed in `dv/run_tests.sh`, then the random, long and perf runs of
 each built testbench, then the unit testbench builds and the other runs.
+The models' fast path is compiled with `-Og` in place of Verilator's `-Os`,
+which cuts its compile time by about 40% for about 12% more run time.
 
 Tests listed in `dv/tests/known_issues.txt` still run. Their failures are
 reported as known issues and do not fail `make test`. Any other failure, a
