@@ -183,7 +183,7 @@ Murphi models (rumur), outside CI, as `model/README.rst` describes.
 | `dv/tb/` | Top-level testbench |
 | `dv/model/` | Transaction-level SIMT reference model |
 | `dv/unit/` | Unit testbenches, one folder each with its `files.f` |
-| `dv/tests/` | Test lists of the two builds, and `known_issues.txt` for failing tests that do not fail CI (none at present). The tests build their programs in the testbench, so no input files are kept |
+| `dv/tests/` | Test lists of the two builds, and `known_issues.txt` for failing tests that do not fail CI (one at present). The tests build their programs in the testbench, so no input files are kept |
 | `dv/gate/` | Netlist shells and reset checks for the gate-level runs |
 | `dv/lsu/` | Load-store unit reference model, memory-side model, standalone testbench, the attached build of the issue stage's testbench, and their test lists |
 | `model/` | Murphi models of the load-store unit's protocol and their findings |
