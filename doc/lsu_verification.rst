@@ -70,8 +70,9 @@ The checks run in every test:
 * A result or memory request stays unchanged until it is taken.
   ``o_req_ready`` and ``o_mem_resp_ready`` do not move between the falling
   edge, where the inputs change, and the rising edge.
-* At most ``PMT_ENTRIES`` micro-ops are in flight, and a memory response
-  waits at most 64 cycles to be taken. The 64 is the testbench's own bound.
+* At most ``PMT_ENTRIES`` micro-ops are in flight, and out of reset
+  ``o_mem_resp_ready`` stays low for at most ``MSHR_TARGETS`` - 1 cycles in
+  a row, the specification's bound.
 * During reset every ready output and ``o_error_valid`` are low, and the
   result and memory request valids are low from the second edge. In the
   first cycle after reset ``o_req_ready`` and ``o_mem_resp_ready`` are high.
@@ -166,6 +167,10 @@ the proof-size runs, one ``NAME SEED`` a line.
      - The result port held until the table is full; memory answers taken
        while the result port and the request channel are held,
        ``MEM_STALL``
+   * - ``lsu_mem_resp_ready_bound``
+     - Every MSHR holding all its targets, answered back to back while the
+       result port is held, so that ``o_mem_resp_ready`` stays low for
+       exactly the bound. The test fails if it never reaches the bound.
    * - ``lsu_mem_errors``
      - Failed reads and writes, alone and in mid-traffic
    * - ``lsu_reset_in_flight``
@@ -351,6 +356,8 @@ The harness constrains the inputs as follows. The one further assumption of
        only with every earlier target served, frees only after its last
        target, and takes merges only before its fill reaches the lookup and
        while a target is free. At most one MSHR of a line is open to merges.
+       The target that the fill reads at A3 equals a copy of the targets
+       that the checks keep and read with constant indices only.
      - induction, depth 3
      - The check that a served target's lanes are still pending in the PMT,
        which needs invariants over the split and the shared path.
@@ -425,6 +432,12 @@ themselves.
        accepted before the store is not stale after the store passed the
        lookup. Run without the invariants, ``p_install`` and ``p_fresh``
        fail at step 9, when that load's fill installs the line.
+
+The copy with constant indices is there because the proof tool's reader
+once got a struct field of an array element at a computed index wrong, and
+the L1 reads its targets that way. With the read changed by hand to always
+take the first target, ``p_target_read`` fails at step 9 of
+``lsu_mshr.trace``.
 
 The simulation checkers catch p04 too. With it applied, ``a_fresh`` of
 ``cws_lsu_fill_sva`` stops ``lsu_store_fill_in_flight`` at the proof size at

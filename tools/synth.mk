@@ -35,24 +35,20 @@ SYNTH_SIZE ?= full
 SYNTH_DEFINES_full := CWS_ASAP7_MACROS
 SYNTH_DEFINES_layout := CWS_ASAP7_MACROS CWS_SIZE_LAYOUT
 SYNTH_REPORT_BLOCK := top
-# Worst setup slack that a full check asks for, in ps
-SYNTH_SETUP_MARGIN := 0
-# Period that the netlist is built for, in ps, where the script reads it;
-# empty builds for the constraints' own clock
-SYNTH_BUILD_PERIOD :=
+# Worst setup slack that a full check asks for, in ps: the architecture's
+# 10% of the 2,500 ps period, for either block
+SYNTH_SETUP_MARGIN := 250
+# Period that the netlist is built for, in ps: the period less the setup
+# uncertainty and the margin. At the constraints' own clock the synthesis
+# trades every picosecond past zero for area and leaves no margin.
+SYNTH_BUILD_PERIOD := 2150
 
-# The companion units ask for the architecture's 10% of the 2,500 ps period,
-# and their netlists are built for the period less the setup uncertainty and
-# that margin. At the constraints' own clock the synthesis trades every
-# picosecond past zero for area and leaves no margin.
 ifneq ($(filter lsu mma,$(BLOCK)),)
 SYNTH_TOP := cws_$(BLOCK)
 SYNTH_FILE_LIST := rtl/cws_$(BLOCK).f
 SYNTH_PARAMETERS :=
 SYNTH_SDC := syn/$(BLOCK)_constraints.sdc
 SYNTH_REPORT_BLOCK := $(BLOCK)
-SYNTH_SETUP_MARGIN := 250
-SYNTH_BUILD_PERIOD := 2150
 BUILD_TAG := -$(BLOCK)
 endif
 

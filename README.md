@@ -127,10 +127,22 @@ targets and reports every failure before it stops:
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds and the load-store unit at the full, layout and proof sizes. Every waiver is in the `Makefile` with its reason. |
 | `make elab` | Synthesis reads both builds and the load-store unit at the full size, with and without the ASAP7 macros, and at the layout size, and refuses latches, combinational loops and undriven or multiply driven nets. |
-| `make test` | `dv/run_tests.sh` builds every testbench once, with coverage counting, two builds at a time: the unit testbenches, the top-level testbench of each build, the load-store unit's standalone testbench at the full and proof sizes with the unit's proof checkers bound in, and the issue stage's testbench with the load-store unit on its LSU port (both builds). It runs every test of `dv/tests/tests.txt` (stack build), `dv/tests/tests_barrier.txt` (barrier build) and `dv/lsu/tests*.txt`, runs a short subset again under the simulator, and prints `N passed, N failed` over everything. |
+| `make test` | `dv/run_tests.sh` builds every testbench once, with coverage counting: the unit testbenches, the top-level testbench of each build, the load-store unit's standalone testbench at the full and proof sizes with the unit's proof checkers bound in, and the issue stage's testbench with the load-store unit on its LSU port (both builds). It runs every test of `dv/tests/tests.txt` (stack build), `dv/tests/tests_barrier.txt` (barrier build) and `dv/lsu/tests*.txt`, runs a short subset again under the simulator, and prints `N passed, N failed` over everything. |
 | `make formal` | SymbiYosys proofs of the issue stage and the load-store unit at the proof size, each by induction or to a stated depth, including the read-order proof. |
 | `make mutants` | Runs the planted one-line RTL faults of `mutants/mutants.tsv` (deliberate test bugs, applied to copies only) against their tests. |
 | `make coverage` | Line and branch coverage of each build's RTL from the data that `make test` leaves, with the exclusions of `coverage/exclusions*.txt`, and the test plan's cover points. It runs `make test` first when there is no data. |
+
+`make test` keeps every core busy (`TEST_JOBS`, the core count by default).
+Each Verilator build takes up to four of them for its compile jobs
+(`BUILD_JOBS`), so eight cores build two models at once and two cores one
+at a time. The runner also starts no more builds at once than one for each
+10 GB of memory, because the build of a top-level model peaks at about
+9 GB with four jobs (the stack build's testbench, built as `make test`
+builds it). It starts the large testbench builds first, as they
+are listed in `dv/run_tests.sh`, then the random, long and perf runs of
+each built testbench, then the unit testbench builds and the other runs.
+The models' fast path is compiled with `-Og` in place of Verilator's `-Os`,
+which cuts its compile time by about 40% for about 12% more run time.
 
 Tests listed in `dv/tests/known_issues.txt` still run. Their failures are
 reported as known issues and do not fail `make test`. Any other failure, a
@@ -174,7 +186,7 @@ Murphi models (rumur), outside CI, as `model/README.rst` describes.
 | `dv/tb/` | Top-level testbench |
 | `dv/model/` | Transaction-level SIMT reference model |
 | `dv/unit/` | Unit testbenches, one folder each with its `files.f` |
-| `dv/tests/` | Test lists of the two builds, and `known_issues.txt` for failing tests that do not fail CI (none at present). The tests build their programs in the testbench, so no input files are kept |
+| `dv/tests/` | Test lists of the two builds, and `known_issues.txt` for failing tests that do not fail CI (one at present). The tests build their programs in the testbench, so no input files are kept |
 | `dv/gate/` | Netlist shells and reset checks for the gate-level runs |
 | `dv/lsu/` | Load-store unit reference model, memory-side model, standalone testbench, the attached build of the issue stage's testbench, and their test lists |
 | `model/` | Murphi models of the load-store unit's protocol and their findings |
@@ -318,9 +330,12 @@ to 211.8 ps at the slow corner.
   bounded at depth 22, not proved by induction, and holds at the full size
   only as a simulation check. The proofs start from reset in the first cycle
   only. In one draft of a proof harness the proof tool's reader gave a wrong
-  value for a struct field of an array element picked by a computed index.
-  The harnesses now index with constants, but the L1 reads its MSHR targets
-  that way, and whether the proofs see that read correctly was not checked.
+  value for a struct field of an array element picked by a computed index,
+  so the harnesses index with constants. The L1 reads its MSHR targets that
+  way, and `lsu_mshr` checks that read against a copy of the targets kept
+  with constant indices. The read agrees in all three tasks, and a planted
+  wrong read fails the trace task, so the reader's fault does not show in
+  the RTL as it stands. It was not pinned down further.
 - Five of the load-store unit's mutants (m54, m55, m60, m61 and m66) are
   caught only by the testbench's watchdog or an RTL assertion, not by a
   port check of the reference model.
@@ -357,10 +372,6 @@ to 211.8 ps at the slow corner.
 - Load-store unit: its counters `HITS`, `MISSES`, `MERGES`, `MSHR_FULL` and
   `MEM_STALL` depend on timing, so the tests check only the relations between
   them. The merge counts of the cover points come from the `MERGES` register.
-- Load-store unit: the front units alone hold about 16,400 flops, above the
-  12,000 that the architecture budgets for all pipeline and skid registers.
-- Load-store unit: the specification bounds how long `o_mem_resp_ready` can
-  stay low only as finite, so the tests check it with a time-out.
 - Load-store unit: the eviction test reads pseudo-LRU as never replacing the
   line used last, which the specification implies but does not state.
 - The proofs' checkers are bound into the load-store unit's standalone
