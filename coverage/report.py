@@ -33,7 +33,8 @@ def check_runs(run_dir, known):
         status_file = os.path.join(run_dir, "logs", label + ".status")
         data = os.path.join(run_dir, "data", label + ".dat")
         status = read_text(status_file)[0].strip() if os.path.isfile(status_file) else "no status"
-        if status != "0" and prefix + label.rsplit("-", 1)[0] in known:
+        known_failure = status != "0" and prefix + label.rsplit("-", 1)[0] in known
+        if known_failure:
             print(f"coverage: {label} failed as a listed known issue, its data still counts")
         elif status != "0":
             verdict = f"exit {status}" if status.isdigit() else status
@@ -42,6 +43,8 @@ def check_runs(run_dir, known):
             failures.append(f"{label}: error message in {log}")
         if os.path.isfile(data):
             data_files.append(data)
+        elif known_failure:
+            print(f"coverage: {label} stopped before writing {data}, so it adds no data")
         else:
             failures.append(f"{label}: data file {data} is missing")
     if not data_files and not failures:

@@ -35,8 +35,8 @@ builds=(
   "lsu/proof sim tb_lsu $lsu_list,$lsu_sva,dv/lsu/files.f dv/lsu/tests_proof.txt $lsu_flags +define+CWS_SIZE_PROOF"
   "lsu/attached-stack - tb_top rtl/cws_stack.f,lsu,formal/cws_sva.f,dv/lsu/attach.f,dv/tb/files.f dv/lsu/tests_attached.txt +define+CWS_TB_LSU_ATTACHED"
   "lsu/attached-barrier - tb_top rtl/cws_barrier.f,lsu,formal/cws_sva.f,dv/lsu/attach.f,dv/tb/files.f dv/lsu/tests_attached_barrier.txt +define+CWS_TB_LSU_ATTACHED +define+CWS_DIV_BARRIER"
-  "mma/full sim tb_mma rtl/cws_mma.f,dv/mma/files.f dv/mma/tests.txt $mma_flags"
-  "mma/layout sim tb_mma rtl/cws_mma.f,dv/mma/files.f dv/mma/tests_layout.txt $mma_flags +define+CWS_SIZE_LAYOUT"
+  "mma/full sim tb_mma rtl/cws_mma.f,formal/cws_mma_sva.f,dv/mma/files.f dv/mma/tests.txt $mma_flags"
+  "mma/layout sim tb_mma rtl/cws_mma.f,formal/cws_mma_sva.f,dv/mma/files.f dv/mma/tests_layout.txt $mma_flags +define+CWS_SIZE_LAYOUT"
 )
 
 # Unit testbenches: a folder named div_<build> belongs to that build, one

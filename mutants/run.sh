@@ -14,6 +14,7 @@ waivers=mutants/waivers.txt
 stack_tests=dv/tests/tests.txt
 barrier_tests=dv/tests/tests_barrier.txt
 lsu_tests=dv/lsu/tests.txt
+mma_tests=dv/mma/tests.txt
 out=${BUILD_DIR:-build/mutants}
 limit=${MUTANT_TIMEOUT:-300}
 seed=1
@@ -76,8 +77,8 @@ run_one() {
       ;;
     *)
       # A top-level test runs in the stack build, or in the barrier build
-      # when only the barrier build lists it. A test of the load-store
-      # unit's list runs in its standalone testbench at the full size.
+      # when only the barrier build lists it. A test of a companion unit's
+      # list runs in its standalone testbench at the full size.
       top=tb_top
       if [[ -f $stack_tests ]] && grep -qE "^$test([[:space:]]|$)" "$stack_tests"; then
         build=stack
@@ -87,13 +88,16 @@ run_one() {
       elif [[ -f $lsu_tests ]] && grep -qE "^$test([[:space:]]|$)" "$lsu_tests"; then
         build=lsu
         top=tb_lsu
+      elif [[ -f $mma_tests ]] && grep -qE "^$test([[:space:]]|$)" "$mma_tests"; then
+        build=mma
+        top=tb_mma
       else
-        echo "not run: $test is listed in none of $stack_tests, $barrier_tests and $lsu_tests"
+        echo "not run: $test is listed in none of $stack_tests, $barrier_tests, $lsu_tests and $mma_tests"
         return
       fi
       sed -E "s#(^|[+ ])rtl/#\1$dir/rtl/#" "rtl/cws_$build.f" >"$dir/$build.f"
-      if [[ $build == lsu ]]; then
-        printf -- '-f %s\n' "$dir/$build.f" dv/lsu/files.f >"$list"
+      if [[ $build == lsu || $build == mma ]]; then
+        printf -- '-f %s\n' "$dir/$build.f" "dv/$build/files.f" >"$list"
       else
         printf -- '-f %s\n' "$dir/$build.f" dv/tb/files.f >"$list"
       fi
