@@ -8,7 +8,7 @@ one warp micro-op per cycle and dispatches it with 32 lanes of operands to the
 ALU, FMA, SFU and LSU ports. The target is 400 MHz on ASAP7. The front end,
 the execution units and memory sit outside the block.
 
-This is release 1.0 of the issue stage, and its ID register reads
+The last release of the issue stage is 1.0, and its ID register reads
 `0x43575310`. The release holds both divergence builds, each with every
 feature below, the proofs, the tests and the layout at the layout size. Its
 synthesis, layout, equivalence and gate-level figures below were measured on
@@ -50,6 +50,42 @@ into 128-byte line requests against a 32 KB four-way L1 with 16 MSHRs,
 serves shared memory from `NUM_LANES` banks with conflict replay, and returns
 one result per micro-op on the issue stage's LSU result port. It builds and
 runs alone from `rtl/cws_lsu.f`.
+
+The second companion block is the matrix-multiply-accumulate unit
+`cws_mma`, built for a fifth execution port of the issue stage that is not
+yet in this tree. Each micro-op brings an A fragment, a B fragment and an
+accumulator slice C as three register rows, and the unit returns the slice
+D of D = A x B + C, with 8-bit products and 32-bit sums that wrap or
+saturate. A dot-product array half as wide as the row runs each micro-op in
+two passes on consecutive cycles, so the unit takes one micro-op every two
+cycles. Results leave in acceptance order through a four-entry FIFO whose
+slot is taken before the array starts, so nothing after the first stage ever
+stalls. It builds and runs alone from `rtl/cws_mma.f`.
+
+```
+ MMA request port                                      APB4
+        |                                                |
+        v                                                v
+ +----------------+ M0  +--------------+          +-------------+
+ | cws_mma_accept |---->| cws_mma_seq  |          | cws_mma_    |
+ | skid buffer,   |     | two passes,  |          | apb_regs    |
+ | opcode decode  |     | gather,      |          | errors,     |
+ +----------------+     | credits      |          | counters    |
+                        +------+-------+          +------^------+
+                               | M1                      |
+                               v                         |
+                 +---------------------------+           |
+                 | NUM_LANES / 2 x           |           |
+                 | cws_mma_dot: 16 products, |           |
+                 | add of C, wrap or clamp   |           |
+                 +-------------+-------------+           |
+                               | M2-M3                   |
+                               v                         |
+                 +---------------------------+   error   |
+                 | cws_mma_result: join,     |-----------+
+                 | four-entry FIFO           |----> results
+                 +---------------------------+
+```
 
 ```
  issue stage LSU port                                      APB4
@@ -106,6 +142,12 @@ runs alone from `rtl/cws_lsu.f`.
 | Load-store unit: memory request queue and response decode (`cws_lsu_memq`) | Working |
 | Load-store unit: pending micro-op table, completion FIFO, result port and error event (`cws_lsu_pmt`) | Working |
 | Load-store unit: APB4 registers for configuration, invalidate, errors and counters (`cws_lsu_apb_regs`) | Working |
+| MMA unit: request port with a two-entry skid buffer and opcode decode (`cws_mma_accept`) | Working |
+| MMA unit: two passes a micro-op on back-to-back cycles, operand gather, result credits taken before M1 (`cws_mma_seq`) | Working |
+| MMA unit: dot-product lanes with exact 9 x 9 products, add of C, wrap or saturate (`cws_mma_dot`) | Working |
+| MMA unit: join of the two halves, four-entry result FIFO, result port and error event (`cws_mma_result`) | Working |
+| MMA unit: APB4 registers for errors and counters (`cws_mma_apb_regs`) | Working |
+| MMA port on the issue stage, and collector caps for the variable-latency ports | Not built in this tree |
 
 "Working" means that the feature is exercised by the unit and top-level
 tests of `make test`, which pass except for the tests listed in
@@ -125,10 +167,10 @@ targets and reports every failure before it stops:
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on both builds and the load-store unit at the full, layout and proof sizes. Every waiver is in the `Makefile` with its reason. |
-| `make elab` | Synthesis reads both builds and the load-store unit at the full size, with and without the ASAP7 macros, and at the layout size, and refuses latches, combinational loops and undriven or multiply driven nets. |
-| `make test` | `dv/run_tests.sh` builds every testbench once, with coverage counting: the unit testbenches, the top-level testbench of each build, the load-store unit's standalone testbench at the full and proof sizes with the unit's proof checkers bound in, and the issue stage's testbench with the load-store unit on its LSU port (both builds). It runs every test of `dv/tests/tests.txt` (stack build), `dv/tests/tests_barrier.txt` (barrier build) and `dv/lsu/tests*.txt`, runs a short subset again under the simulator, and prints `N passed, N failed` over everything. |
-| `make formal` | SymbiYosys proofs of the issue stage and the load-store unit at the proof size, each by induction or to a stated depth, including the read-order proof. |
+| `make lint` | Verilator `-Wall` and slang on both builds and the load-store unit at the full, layout and proof sizes, and on the MMA unit at the full and layout sizes (it is defined at 32 and 16 lanes only). Every waiver is in the `Makefile` with its reason. |
+| `make elab` | Synthesis reads both builds and both companion units at the full size, with and without the ASAP7 macros, and at the layout size, and refuses latches, combinational loops and undriven or multiply driven nets. |
+| `make test` | `dv/run_tests.sh` builds every testbench once, with coverage counting: the unit testbenches, the top-level testbench of each build, the load-store unit's standalone testbench at the full and proof sizes and the MMA unit's at the full and layout sizes, each with the unit's proof checkers bound in, and the issue stage's testbench with the load-store unit on its LSU port (both builds). It runs every test of `dv/tests/tests.txt` (stack build), `dv/tests/tests_barrier.txt` (barrier build), `dv/lsu/tests*.txt` and `dv/mma/tests*.txt`, runs a short subset again under the simulator, and prints `N passed, N failed` over everything. |
+| `make formal` | SymbiYosys proofs of the issue stage and the load-store unit at the proof size, and of the MMA unit at 16 lanes, each by induction or to a stated depth, including the read-order proof. |
 | `make mutants` | Runs the planted one-line RTL faults of `mutants/mutants.tsv` (deliberate test bugs, applied to copies only) against their tests. |
 | `make coverage` | Line and branch coverage of each build's RTL from the data that `make test` leaves, with the exclusions of `coverage/exclusions*.txt`, and the test plan's cover points. It runs `make test` first when there is no data. |
 
@@ -156,8 +198,8 @@ netlists and the routed netlist of the last layout equal to the RTL, and
 `DIVERGENCE=barrier` for the barrier build (the stack build is the default),
 `BLOCK=lsu` for the load-store unit and `BLOCK=mma` for the
 matrix-multiply-accumulate unit. `make proof-strength` runs the
-read-order proof and the load-store unit's MSHR and fill proofs against
-their planted bugs. These run outside CI. The tools, their versions and the
+read-order proof, the load-store unit's MSHR and fill proofs and the MMA
+unit's credit and pass proofs against their planted bugs. These run outside CI. The tools, their versions and the
 step each one runs are listed in [tools/README.rst](tools/README.rst).
 
 The layout runs at 8 warps and 16 lanes from the same configuration as the
@@ -167,8 +209,8 @@ alone at 16 lanes and 16 shared banks, with its four L1 data arrays as
 `fakeram7_256x256` macros and its shared banks as 16 `fakeram7_256x32`
 macros, from `syn/lsu_config.mk` and its own SDC. The
 matrix-multiply-accumulate unit is laid out alone at 16 lanes, with no
-macros, from `syn/mma_config.mk` and its own SDC. The netlists of both
-units are synthesized for 2,150 ps, the period less its uncertainty and the
+macros, from `syn/mma_config.mk` and its own SDC. The netlists of every
+block are synthesized for 2,150 ps, the period less its uncertainty and the
 10% margin, and every report times them at 2,500 ps. The formal proofs run at
 4 warps, 4 lanes, 2 banks and 2 collectors, and the load-store unit's at
 4 lanes, 16-byte lines, 2 sets of 2 ways, 2 MSHRs of 2 targets and 2 table
@@ -183,12 +225,14 @@ Murphi models (rumur), outside CI, as `model/README.rst` describes.
 |---|---|
 | `rtl/` | RTL, one module per file, and the file lists (`cws_stack.f` for the stack build, `cws_barrier.f` for the barrier build, `cws_lsu.f` for the load-store unit, `cws_macros.f` for the ASAP7 RAM macro models) |
 | `rtl/lsu/` | Load-store unit RTL and its package |
+| `rtl/mma/` | Matrix-multiply-accumulate unit RTL and its package (`rtl/cws_mma.f` lists it) |
 | `dv/tb/` | Top-level testbench |
 | `dv/model/` | Transaction-level SIMT reference model |
 | `dv/unit/` | Unit testbenches, one folder each with its `files.f` |
 | `dv/tests/` | Test lists of the two builds, and `known_issues.txt` for failing tests that do not fail CI (one at present). The tests build their programs in the testbench, so no input files are kept |
 | `dv/gate/` | Netlist shells and reset checks for the gate-level runs |
 | `dv/lsu/` | Load-store unit reference model, memory-side model, standalone testbench, the attached build of the issue stage's testbench, and their test lists |
+| `dv/mma/` | Matrix-multiply-accumulate unit reference arithmetic, standalone testbench and its test lists |
 | `model/` | Murphi models of the load-store unit's protocol and their findings |
 | `formal/` | Formal proofs at the proof size and their checkers for simulation |
 | `mutants/` | Mutant table, draw script, runner and waivers, and the proofs' planted bugs |
@@ -200,8 +244,11 @@ Murphi models (rumur), outside CI, as `model/README.rst` describes.
 
 ## Measured results
 
-Both builds were measured from the released tree. Where a row gives two
-figures, the first is the stack build and the second the barrier build.
+The simulation, proof, mutant and coverage rows were measured on the present
+tree by one run of `make ci`. The synthesis, layout, equivalence and
+gate-level rows are those of release 1.0, measured on the released tree.
+Where a row gives two figures, the first is the stack build and the second
+the barrier build.
 
 | Result | Target | Measured | Measured by |
 |---|---|---|---|
@@ -213,9 +260,9 @@ figures, the first is the stack build and the second the barrier build.
 | Issue rate, divergent code (a short if/else every few micro-ops, a loop with varying trip counts), 16 warps, 20,000 cycles | none | 0.990 and 0.642 | `make test` (`perf_divergent`) |
 | Barrier build, same kernel: cycles in which the divergence unit is busy, and in which a control micro-op of another warp waits for it | none | 76.4% and 76.1% | `make test` (`perf_divergent`) |
 | Line and branch coverage of the RTL, per build | 90% each | stack 99.6% of lines and 99.7% of branches, barrier 100.0% of both | `make coverage` |
-| Formal proofs at the proof size, issue stage and load-store unit | all pass | 28 of 28: 16 issue-stage proofs (13 by induction, 2 bounded, 1 cover) and 12 load-store unit proofs (4 by induction, 3 bounded, 5 covers) | `make formal` |
+| Formal proofs, issue stage and load-store unit at the proof size, MMA unit at 16 lanes | all pass | 38 of 38: 16 issue-stage proofs (13 by induction, 2 bounded, 1 cover), 12 load-store unit proofs (4 by induction, 3 bounded, 5 covers) and 10 MMA unit proofs (4 by induction, 2 bounded, 4 covers) | `make formal` |
 | Read-order proof against its two planted bugs, and the load-store unit's MSHR and fill proofs against theirs | each bug fails its proof | all four caught: p01 and p02 fail `read_order.trace` (395 s and 876 s on a loaded machine), p03 and p04 fail `lsu_mshr.trace` and `lsu_fill.trace` | `make proof-strength` |
-| Mutants, of 62 (36 in the issue stage, 26 in the load-store unit) | each caught or proved equivalent, at most two waived | 62 caught, none waived, in the runs of each row's test | `make mutants` |
+| Mutants, of 70 (36 in the issue stage, 26 in the load-store unit, 8 in the MMA unit) | each caught or proved equivalent, at most two waived | 69 caught, m73 waived (see Known issues), in the runs of each row's test | `make mutants` |
 | Full-size synthesis, worst setup slack at 400 MHz, slow corner | at least 250 ps (10% of the period) | stack +92.9 ps with 425,232 cells, barrier +51.0 ps with 446,239 cells (missed, see Known issues) | `make synth` |
 | Layout at 8 warps and 16 lanes, whole block: routed nets, router DRC | all routed, 0 violations | stack 297,919 of 297,919 routed, barrier 325,007 of 325,007 routed, 0 violations in both | `make pnr` |
 | Layout setup slack, slow (WC) and fast (BC) corners | 0 or more | stack +468.4 ps and +955.9 ps, barrier +248.3 ps and +984.4 ps | `make pnr` |
@@ -253,7 +300,9 @@ of 337.8 um square at 40% utilization, and its smallest clock insertion
 delay is 184.3 ps at the fast corner, above the 150 ps of neighbour latency
 in its constraints.
 
-Matrix-multiply-accumulate unit. Its physical figures come from the unit
+Matrix-multiply-accumulate unit. The rates come from its standalone
+testbench `tb_mma` at the full size (32 lanes) and the layout size (16
+lanes). Its physical figures come from the unit
 alone, at the full size (32 lanes) for synthesis and at the layout size
 (16 lanes) for everything else. The synthesis figure is of the present
 RTL. The layout figures were measured on the RTL before M1 of the
@@ -262,6 +311,11 @@ not been run again since that change.
 
 | Result | Target | Measured | Measured by |
 |---|---|---|---|
+| Back-to-back micro-ops, result port always ready, 20,000 cycles | one micro-op every two cycles, array busy every cycle | 10,001 accepted in 20,003 cycles, array busy in 20,001 of 20,001 cycles | `make test` (`mma_perf_rate`) |
+| Accept to result valid | at most 6 cycles from an idle array, 7 in a stream | 6 and 7 at both sizes, over 440 micro-ops each | `make test` (`mma_perf_latency`) |
+| Line and branch coverage of the unit's RTL | 90% each | 100.0% of 213 lines and 63 branches, and all 30 cover points hit | `make coverage` |
+| Formal proofs at 16 lanes | all pass | 10 of 10: order, credits, stall and passes by induction, two bounded trace tasks, four covers | `make formal` |
+| Planted bugs p05 and p06 | each fails its proof | both caught, in `mma_credits.trace` and `mma_passes.trace` | `make proof-strength` |
 | Full-size synthesis, worst setup slack at 400 MHz, slow corner | at least 250 ps (10% of the period) | +236.5 ps with 103,838 cells, netlist built for 2,150 ps (missed, see Known issues) | `make synth BLOCK=mma` |
 | Layout at 16 lanes: routed nets, router DRC | all routed, 0 violations | 61,902 of 61,902 routed, 0 violations | `make pnr BLOCK=mma` |
 | Layout setup slack, WC and BC | 0 or more | +404.7 ps and +1,001.1 ps | `make pnr BLOCK=mma` |
@@ -286,7 +340,10 @@ to 211.8 ps at the slow corner.
   data (barrier). Two attempts at pipelining the long paths (writeback
   release fields, the scoreboard's pending reads, the launch checks, the
   register decode) reached at best +70.0 ps and +53.2 ps and were not taken
-  in. The routed layouts meet setup at both corners.
+  in. The routed layouts meet setup at both corners. Built for 2,150 ps, as
+  every block's netlist now is, `make synth` gives +208.8 ps (stack) and
+  +166.4 ps (barrier), with the worst path from a collector's age register
+  to a register-file bank macro's address.
 - The read-order proof covers the operand path below the warp table with two
   warps and registers R0 to R6, and the data bit 0 of each lane only, which
   is exact for the property but leaves launch, exit and faults to the tests.
@@ -374,9 +431,19 @@ to 211.8 ps at the slow corner.
   them. The merge counts of the cover points come from the `MERGES` register.
 - Load-store unit: the eviction test reads pseudo-LRU as never replacing the
   line used last, which the specification implies but does not state.
+- `lsu_mem_resp_ready_bound` drives the load-store unit's response ready
+  low for at most 2 cycles at the full size and 0 at the proof size, short
+  of the bound of 3 cycles it must reach, and its expected `HITS` and
+  `MERGES` counts do not hold, so it fails and is listed in
+  `dv/tests/known_issues.txt`. The bound itself is asserted in the RTL and
+  checked by the testbench's monitor in every load-store unit test.
+- The MMA unit's mutant m73 survives and is waived in
+  `mutants/waivers.txt`. The waiver rests on an argument from the
+  sequencer's pass order, not on an equivalence run.
+- The issue stage's MMA port is not in this tree, so the MMA unit runs only
+  in its standalone testbench.
 - The proofs' checkers are bound into the load-store unit's standalone
   testbench builds, not into the attached builds.
-- `make ci` took 52 minutes (3,144 s) on an eight-core machine, against an
-  aim of about half an hour. The tests take 40 minutes of it, most of that in
-  the two top-level testbench models, whose builds take about 16 minutes
-  each.
+- `make ci` took 28 minutes (1,701 s) on an eight-core machine, the tests
+  21 minutes of it, against an aim of about half an hour. The time on a
+  two-core machine has not been measured.
