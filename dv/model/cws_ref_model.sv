@@ -2,6 +2,8 @@
 
 package cws_ref_model_pkg;
   import cws_pkg::*;
+  import cws_mma_ref_pkg::mma_ref_compute;
+  import cws_mma_ref_pkg::ref_cause;
 
   typedef logic [DATA_W-1:0] word_t;
   typedef logic [NUM_LANES-1:0] lanes_t;
@@ -71,6 +73,23 @@ package cws_ref_model_pkg;
       end
       default:  return a ^ imm;
     endcase
+  endfunction
+
+  // MMA lanes whose D element comes only from known bytes
+  // Lane 4q + j of slice s reads row q of A from quad q, column n = S j + s
+  // of B from quad n and its own lane of C. An erroring opcode returns zeros.
+  function automatic lanes_t mma_known(logic [OPCODE_W-1:0] opcode, lanes_t a, lanes_t b,
+                                       lanes_t c);
+    localparam int SLICES = NUM_LANES / 16;
+    lanes_t known = '1;
+    if (ref_cause(opcode) != 2'd0) return known;
+    for (int q = 0; q < NUM_LANES / 4; q++) begin
+      for (int j = 0; j < 4; j++) begin
+        int n = SLICES * j + int'(opcode[4:3]);
+        known[4*q+j] = (&a[4*q+:4]) && (&b[4*n+:4]) && c[4*q+j];
+      end
+    end
+    return known;
   endfunction
 
   // Memory contents never written
@@ -295,7 +314,7 @@ package cws_ref_model_pkg;
     // Fault at issue of the next micro-op
     function int issue_fault(int w, uop_t u);
       cws_ref_warp m = warps[w];
-      if (u.unit > UNIT_CTRL) return FAULT_BAD_UNIT;
+      if (u.unit > UNIT_MMA) return FAULT_BAD_UNIT;
       if (u.unit == UNIT_CTRL && !ctrl_known(u.opcode)) return FAULT_BAD_CTRL;
       for (int i = 0; i < NUM_SRCS; i++) begin
         if (u.src_en[i] && u.src[i] != ZERO_REG && int'(u.src[i]) >= m.size) return FAULT_REG_RANGE;
@@ -690,8 +709,24 @@ package cws_ref_model_pkg;
       lanes_t res_known = '0;
       word_t addr;
       bit k;
+      row_data_t mma_rows[NUM_SRCS];
+      row_data_t mma_d;
+      lanes_t mma_d_known;
+      logic [1:0] mma_cause;
+      int mma_saturated;
       read_sources(w, op);
       op.load_known = '0;
+
+      // MMA reads every lane of its three rows, inactive lanes included
+      if (u.unit == UNIT_MMA) begin
+        for (int i = 0; i < NUM_SRCS; i++) begin
+          for (int l = 0; l < NUM_LANES; l++) mma_rows[i][l] = op.opval[i][l];
+        end
+        mma_ref_compute(u.opcode, mma_rows[0], mma_rows[1], mma_rows[2], op.mask, mma_d, mma_cause,
+                        mma_saturated);
+        mma_d_known = mma_known(u.opcode, op.opknown[0], op.opknown[1], op.opknown[2]);
+      end
+
       for (int l = 0; l < NUM_LANES; l++) begin
         bit in_known = op.opknown[0][l] && op.opknown[1][l] && op.opknown[2][l];
         res[l] = '0;
@@ -709,6 +744,10 @@ package cws_ref_model_pkg;
           UNIT_SFU: begin
             res[l] = sfu_lane(u.opcode, op.opval[0][l], u.imm);
             res_known[l] = op.opknown[0][l];
+          end
+          UNIT_MMA: begin
+            res[l] = mma_d[l];
+            res_known[l] = mma_d_known[l];
           end
           default: begin
             if (u.opcode == LSU_LD || u.opcode == LSU_ST) begin

@@ -3,10 +3,14 @@
 package cws_tb_pkg;
   import cws_pkg::*;
   import cws_ref_model_pkg::*;
+  import cws_mma_ref_pkg::mma_ref_compute;
 
   // ID register of release 1.0, as the interface specification gives it.
   // The reset test compares against this value, not the RTL's constant.
   localparam logic [31:0] SPEC_BLOCK_ID = 32'h4357_5310;
+
+  // MMA micro-ops of one whole MMA, one a slice of D
+  localparam int MMA_SLICE_COUNT = NUM_LANES / 16;
 
   // Random numbers
   // Every model draws from its own generator so both simulators see the
@@ -142,6 +146,13 @@ package cws_tb_pkg;
 
     function int unsigned store(int addr, int data, logic [31:0] imm = 0);
       return emit(make_op(UNIT_LSU, LSU_ST, -1, addr, data, -1, imm));
+    endfunction
+
+    // Matrix multiply-accumulate: A, B and C rows in, the D slice out
+    function int mma(int opcode, int dst, int src_a, int src_b, int src_c, bit [2:0] reuse = '0);
+      uop_t u = make_op(UNIT_MMA, opcode, dst, src_a, src_b, src_c);
+      u.reuse = reuse;
+      return int'(emit(u));
     endfunction
 
     function int unsigned ctrl(int op, int cond = -1, int unsigned target = 0, int barrier = 0);
@@ -465,7 +476,7 @@ package cws_tb_pkg;
     endfunction
 
     // Memory access of one request, checked against the model's load values
-    function void perform(cws_var_req q);
+    virtual function void perform(cws_var_req q);
       word_t a;
       for (int l = 0; l < NUM_LANES; l++) begin
         q.data[l] = rng.next();
@@ -552,6 +563,32 @@ package cws_tb_pkg;
     function void result_taken();
       presenting = null;
       returned++;
+    endfunction
+  endclass
+
+  // MMA port
+  // Results come back in any order, each computed from the whole rows the
+  // port received, so every lane of the data holds its element of D.
+  class cws_mma_model_port extends cws_var_port;
+    function new(longint unsigned seed);
+      super.new(0, seed);
+    endfunction
+
+    virtual function void perform(cws_var_req q);
+      row_data_t  a;
+      row_data_t  b;
+      row_data_t  c;
+      row_data_t  d;
+      logic [1:0] cause;
+      int         saturated;
+      for (int l = 0; l < NUM_LANES; l++) begin
+        a[l] = q.ops[0][l];
+        b[l] = q.ops[1][l];
+        c[l] = q.ops[2][l];
+      end
+      mma_ref_compute(q.disp.opcode, a, b, c, q.disp.mask, d, cause, saturated);
+      for (int l = 0; l < NUM_LANES; l++) q.data[l] = d[l];
+      q.performed = 1;
     endfunction
   endclass
 

@@ -3,6 +3,9 @@
 localparam int VAR_LIMIT = 63;
 localparam int VAR_SFU = 0;
 localparam int VAR_LSU = 1;
+localparam int VAR_MMA = 2;
+localparam int NUM_VAR = 3;
+localparam string VAR_NAME[NUM_VAR] = '{"sfu", "lsu", "mma"};
 
 // One port event of a cycle: a fill taken, a micro-op traced or an ALU result
 typedef struct {
@@ -29,22 +32,22 @@ port_mark_t trace_marks[$];
 port_mark_t alu_result_marks[$];
 fault_pair_t fault_pairs[$];
 
-// SFU and LSU dispatches offered and results taken, per warp
-int var_offered[2][NUM_WARPS];
-int var_returned[2][NUM_WARPS];
-longint var_last_offer[2][NUM_WARPS];
-longint var_last_return[2][NUM_WARPS];
-bit var_holding[2];
-logic [1:0] var_at_limit;
+// SFU, LSU and MMA dispatches offered and results taken, per warp
+int var_offered[NUM_VAR][NUM_WARPS];
+int var_returned[NUM_VAR][NUM_WARPS];
+longint var_last_offer[NUM_VAR][NUM_WARPS];
+longint var_last_return[NUM_VAR][NUM_WARPS];
+bit var_holding[NUM_VAR];
+logic [NUM_VAR-1:0] var_at_limit;
 
 // Issued against dispatched micro-ops per warp, for the limit held at issue
 bit limit_watch;
-int var_issued[2][NUM_WARPS];
+int var_issued[NUM_VAR][NUM_WARPS];
 int unit_issued[NUM_WARPS];
 int unit_dispatched[NUM_WARPS];
 int collector_peak[NUM_WARPS];
-longint var_first_return[2][NUM_WARPS];
-bit var_over_limit[2][NUM_WARPS];
+longint var_first_return[NUM_VAR][NUM_WARPS];
+bit var_over_limit[NUM_VAR][NUM_WARPS];
 int unsigned limit_held_pc;
 longint limit_held_issue;
 logic faults_met_seen;
@@ -77,7 +80,7 @@ function automatic void var_clear();
     unit_dispatched[w] = 0;
     collector_peak[w] = 0;
   end
-  for (int u = 0; u < 2; u++) begin
+  for (int u = 0; u < NUM_VAR; u++) begin
     var_holding[u] = 1'b0;
     for (int w = 0; w < NUM_WARPS; w++) begin
       var_offered[u][w] = 0;
@@ -91,7 +94,7 @@ function automatic void var_clear();
   end
 endfunction
 
-// SFU and LSU micro-ops count from issue until their result is taken, so a
+// SFU, LSU and MMA micro-ops count from issue until their result is taken, so a
 // warp never has more than the limit issued and not returned. A micro-op
 // issued and not yet offered on a port is in a collector. Each warp and unit
 // reports its first excess only.
@@ -105,19 +108,20 @@ function automatic void count_limit();
       u = model.warps[w].prog.get(trace.pc);
       if (u.unit == UNIT_SFU) var_issued[VAR_SFU][w]++;
       if (u.unit == UNIT_LSU) var_issued[VAR_LSU][w]++;
-      if (u.unit inside {UNIT_ALU, UNIT_FMA, UNIT_SFU, UNIT_LSU}) unit_issued[w]++;
+      if (u.unit == UNIT_MMA) var_issued[VAR_MMA][w]++;
+      if (u.unit inside {UNIT_ALU, UNIT_FMA, UNIT_SFU, UNIT_LSU, UNIT_MMA}) unit_issued[w]++;
     end
   end
   if (alu_valid === 1'b1) unit_dispatched[int'(alu_disp.warp)]++;
   if (fma_valid === 1'b1) unit_dispatched[int'(fma_disp.warp)]++;
   for (int x = 0; x < NUM_WARPS; x++) begin
     int in_collectors;
-    for (int v = 0; v < 2; v++) begin
+    for (int v = 0; v < NUM_VAR; v++) begin
       if (var_issued[v][x] - var_returned[v][x] > VAR_LIMIT && !var_over_limit[v][x]) begin
         var_over_limit[v][x] = 1'b1;
         fail($sformatf(
              "%s: warp %0d has %0d micro-ops issued and %0d results taken",
-             v == VAR_SFU ? "sfu" : "lsu",
+             VAR_NAME[v],
              x,
              var_issued[v][x],
              var_returned[v][x]
@@ -125,7 +129,7 @@ function automatic void count_limit();
       end
     end
     in_collectors = unit_issued[x] - unit_dispatched[x] - var_offered[VAR_SFU][x]
-        - var_offered[VAR_LSU][x];
+        - var_offered[VAR_LSU][x] - var_offered[VAR_MMA][x];
     if (in_collectors > collector_peak[x]) collector_peak[x] = in_collectors;
   end
 endfunction
@@ -142,7 +146,7 @@ function automatic void count_var(int u, logic valid, logic ready, disp_t d, log
       if (var_offered[u][w] - var_returned[u][w] > VAR_LIMIT)
         fail($sformatf(
              "%s: warp %0d has %0d dispatches offered and %0d results taken",
-             u == VAR_SFU ? "sfu" : "lsu",
+             VAR_NAME[u],
              w,
              var_offered[u][w],
              var_returned[u][w]
@@ -185,6 +189,8 @@ function automatic void sample_status();
             sfu_result);
   count_var(VAR_LSU, lsu_valid, lsu_ready, lsu_disp, lsu_result_valid, lsu_result_ready,
             lsu_result);
+  count_var(VAR_MMA, mma_valid, mma_ready, mma_disp, mma_result_valid, mma_result_ready,
+            mma_result);
   if (limit_watch) count_limit();
 endfunction
 
@@ -903,6 +909,8 @@ c_sfu_outstanding_limit :
 cover property (@(posedge clk) disable iff (!rst_n) var_at_limit[VAR_SFU]);
 c_lsu_outstanding_limit :
 cover property (@(posedge clk) disable iff (!rst_n) var_at_limit[VAR_LSU]);
+c_mma_outstanding_limit :
+cover property (@(posedge clk) disable iff (!rst_n) var_at_limit[VAR_MMA]);
 c_fault_events_back_to_back :
 cover property (@(posedge clk) disable iff (!rst_n)
     event_valid && event_out.kind == EVT_FAULT

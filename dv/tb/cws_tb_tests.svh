@@ -514,7 +514,7 @@ task automatic test_fault_relaunch();
   void'(b.sfu(SFU_MIX, 9, 2));
   void'(b.alu(ALU_ADD, 10, 9, 3));
   bad = make_op(UNIT_ALU, ALU_ADD, 11, 2, 3);
-  bad.unit = 3'd5;
+  bad.unit = 3'd6;
   fault_pc = b.emit(bad);
   for (int i = 0; i < 20; i++) void'(b.alu(ALU_ADD, 12, 2, 3));
   b.dump_and_exit(1, 0, 13);
@@ -992,7 +992,7 @@ task automatic test_fault_causes();
   void'(b.exit_op());
   expect_fault(1, b.prog, FAULT_REG_RANGE, at, 1, 2);
   // Bad unit wins over a register fault
-  for (int unit = 5; unit < 8; unit++) begin
+  for (int unit = UNIT_MMA + 1; unit < 8; unit++) begin
     b = new();
     prologue(b, 2, 8);
     u = make_op(UNIT_ALU, ALU_ADD, 200, 2, 3);
@@ -1253,6 +1253,25 @@ endtask
 // Random structured programs
 // R0 lane id, R1 private address, R2 branch condition, R3 and R4 loop
 // counter and limit; random destinations start at R5.
+// MMAs come from a generator of their own, so the rest of a program stays
+// as it was without them. They are drawn only for warps launched with every
+// lane, whose registers the model knows in every lane, because an MMA reads
+// inactive lanes too.
+cws_rng rand_mma_rng;
+bit     rand_mma_on;
+
+function automatic void rand_mma(cws_builder b, int regs);
+  cws_rng r = rand_mma_rng;
+  int opcode = r.range(0, 8 * MMA_SLICE_COUNT - 1);
+  int dst = r.range(5, regs - 1);
+  int c = r.range(0, regs - 1);
+  if (r.percent(8)) opcode = r.percent(50) ? r.range(8 * MMA_SLICE_COUNT, 31) : r.range(32, 255);
+  if (r.percent(15)) dst = r.percent(50) ? -1 : int'(ZERO_REG);
+  if (r.percent(20)) c = -1;
+  void'(b.mma(opcode, dst, r.range(0, regs - 1), r.range(0, regs - 1), c,
+              r.percent(15) ? 3'(r.range(1, 7)) : 3'b000));
+endfunction
+
 function automatic void rand_ops(cws_builder b, cws_rng r, int count, int regs);
   for (int i = 0; i < count; i++) begin
     int dst = r.range(5, regs - 1);
@@ -1271,6 +1290,7 @@ function automatic void rand_ops(cws_builder b, cws_rng r, int count, int regs);
       default: at = b.store(1, a, 32 * r.range(0, 7));
     endcase
     if (r.percent(15)) b.set_reuse(at, 3'(r.range(1, 7)));
+    if (rand_mma_on && rand_mma_rng.percent(10)) rand_mma(b, regs);
   end
 endfunction
 
@@ -1349,10 +1369,12 @@ function automatic void rand_block(cws_builder b, cws_rng r, int depth, int budg
 endfunction
 
 function automatic cws_program rand_program(int w, int length, int size_steps, int fault_pct,
-                                            int unsigned start = 0);
+                                            int unsigned start = 0, bit with_mma = 0);
   cws_builder b = new(start);
   cws_rng r = new(seed * 7919 + w * 104729 + start);
   int regs = size_steps * ALLOC_STEP;
+  rand_mma_rng = new(seed * 6151 + w * 3571 + start);
+  rand_mma_on  = with_mma;
   if (cws_builder::build == DIV_BARRIER) begin
     rand_barrier_base = r.range(0, NUM_CBARRIERS - 1);
     rand_exits_left   = 1;
@@ -1369,7 +1391,7 @@ function automatic cws_program rand_program(int w, int length, int size_steps, i
     case (r.range(
         0, 2
     ))
-      0: u.unit = 3'(r.range(5, 7));
+      0: u.unit = 3'(r.range(UNIT_MMA + 1, 7));
       1: u.src[1] = 8'(regs + r.range(0, 20));
       default: begin
         u.unit   = UNIT_CTRL;
@@ -1417,8 +1439,8 @@ task automatic test_random(int length);
     for (int w = 0; w < NUM_WARPS; w++) begin
       int size = rng.range(2, 4);
       lanes_t mask = rng.percent(70) ? '1 : lanes_t'(rng.next() | 1);
-      launch(w, rand_program(w, length, size, 10, wave * 32'h4000), mask, cta_of[w], cta_size[w],
-             w * 4, size, wave * 32'h4000);
+      launch(w, rand_program(w, length, size, 10, wave * 32'h4000, mask == '1), mask, cta_of[w],
+             cta_size[w], w * 4, size, wave * 32'h4000);
       if (rng.percent(10)) apb_write(ADDR_POLICY, rng.range(0, 1));
     end
     wait_finished();

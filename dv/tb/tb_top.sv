@@ -58,6 +58,14 @@ module tb_top;
   logic                       lsu_result_ready;
   vres_t                      lsu_result;
   row_data_t                  lsu_result_data;
+  logic                       mma_valid;
+  logic                       mma_ready;
+  disp_t                      mma_disp;
+  operands_t                  mma_operands;
+  logic                       mma_result_valid;
+  logic                       mma_result_ready;
+  vres_t                      mma_result;
+  row_data_t                  mma_result_data;
   logic                       psel;
   logic                       penable;
   logic                       pwrite;
@@ -112,6 +120,14 @@ module tb_top;
       .o_lsu_result_ready(lsu_result_ready),
       .i_lsu_result      (lsu_result),
       .i_lsu_result_data (lsu_result_data),
+      .o_mma_valid       (mma_valid),
+      .i_mma_ready       (mma_ready),
+      .o_mma             (mma_disp),
+      .o_mma_operands    (mma_operands),
+      .i_mma_result_valid(mma_result_valid),
+      .o_mma_result_ready(mma_result_ready),
+      .i_mma_result      (mma_result),
+      .i_mma_result_data (mma_result_data),
       .i_psel            (psel),
       .i_penable         (penable),
       .i_pwrite          (pwrite),
@@ -134,6 +150,14 @@ module tb_top;
   typedef cws_var_port lsu_port_t;
 `endif
 
+  // MMA port model: the real matrix-multiply-accumulate unit in the attached build
+`ifdef CWS_TB_ATTACHED
+  `include "cws_tb_attach.svh"
+  typedef cws_mma_attached_port mma_port_t;
+`else
+  typedef cws_mma_model_port mma_port_t;
+`endif
+
   // Environment
   cws_rng        rng;
   cws_ref_model  model;
@@ -142,6 +166,7 @@ module tb_top;
   cws_fixed_port fma_port;
   cws_var_port   sfu_port;
   lsu_port_t     lsu_port;
+  mma_port_t     mma_port;
 
   string         test_name;
   int unsigned   seed;
@@ -176,6 +201,8 @@ module tb_top;
   disp_t         sfu_wait_disp;
   bit            lsu_wait;
   disp_t         lsu_wait_disp;
+  bit            mma_wait;
+  disp_t         mma_wait_disp;
 
   // Events seen, for tests that watch them
   event_t        event_log         [        $];
@@ -207,6 +234,8 @@ module tb_top;
     logic                        lsu_result_overtakes;
     logic                        sfu_held_long;
     logic                        lsu_held_long;
+    logic                        mma_result_overtakes;
+    logic                        mma_held_long;
     logic                        all_warps_issued_gto;
     logic                        all_warps_issued_rr;
     logic                        policy_write_on_split;
@@ -231,8 +260,10 @@ module tb_top;
   cover_pulse_t                        cover_pulse;
   cws_var_req                          sfu_outstanding    [$];
   cws_var_req                          lsu_outstanding    [$];
+  cws_var_req                          mma_outstanding    [$];
   int                                  sfu_held_run;
   int                                  lsu_held_run;
+  int                                  mma_held_run;
   policy_e                             policy_now;
   logic         [       NUM_WARPS-1:0] issuers;
   longint                              policy_split_cycle;
@@ -302,9 +333,11 @@ module tb_top;
            op.uop.dst,
            op.mask
            ));
+    // The MMA port gets whole rows, the other ports the active lanes
     for (int i = 0; i < NUM_SRCS; i++) begin
       for (int l = 0; l < NUM_LANES; l++) begin
-        if (op.mask[l] && op.opknown[i][l] && ops[i][l] !== op.opval[i][l]) begin
+        if ((op.mask[l] || unit == UNIT_MMA) && op.opknown[i][l] && ops[i][l] !== op.opval[i][l])
+        begin
           fail($sformatf(
                "dispatch: warp %0d pc %0d source %0d (R%0d) lane %0d is %08h, expected %08h",
                w,
@@ -423,6 +456,16 @@ module tb_top;
     return 1'b0;
   endfunction
 
+  function automatic bit retire_mma(cws_var_req req);
+    foreach (mma_outstanding[i]) begin
+      if (mma_outstanding[i] == req) begin
+        mma_outstanding.delete(i);
+        return i > 0;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   // Stall causes that the testbench sees present in this cycle
   // Bit 1 is a warp at a barrier, bit 2 an active warp with no micro-op
   // buffered, and bit 3 an active warp with micro-ops buffered while one of
@@ -433,6 +476,7 @@ module tb_top;
       bit result_out = 1'b0;
       foreach (sfu_outstanding[i]) if (int'(sfu_outstanding[i].disp.warp) == w) result_out = 1'b1;
       foreach (lsu_outstanding[i]) if (int'(lsu_outstanding[i].disp.warp) == w) result_out = 1'b1;
+      foreach (mma_outstanding[i]) if (int'(mma_outstanding[i].disp.warp) == w) result_out = 1'b1;
       if (model.warps[w].state == MW_WAITING) present[STALL_WAIT] = 1'b1;
       if (model.warps[w].state == MW_ACTIVE) begin
         if (fe.buffered[w] == 0) present[STALL_EMPTY] = 1'b1;
@@ -497,8 +541,10 @@ module tb_top;
   function automatic void cover_reset();
     sfu_outstanding.delete();
     lsu_outstanding.delete();
+    mma_outstanding.delete();
     sfu_held_run = 0;
     lsu_held_run = 0;
+    mma_held_run = 0;
     policy_now = POLICY_GTO;
     issuers = '0;
     stall_phase_open = 1'b0;
@@ -518,10 +564,11 @@ module tb_top;
     cws_ref_op op;
     if (!rst_n) begin
       if (uop_ready !== '0 || sfu_result_ready !== 1'b0 || lsu_result_ready !== 1'b0
-          || pready !== 1'b0)
+          || mma_result_ready !== 1'b0 || pready !== 1'b0)
         fail("reset: a ready output is high during reset");
       if (!rst_prev && (alu_valid !== 1'b0 || fma_valid !== 1'b0 || sfu_valid !== 1'b0
-          || lsu_valid !== 1'b0 || event_valid !== 1'b0 || trace_valid !== 1'b0))
+          || lsu_valid !== 1'b0 || mma_valid !== 1'b0 || event_valid !== 1'b0
+          || trace_valid !== 1'b0))
         fail("reset: a valid output is high after the first edge in reset");
       rst_prev = 1'b0;
       cover_pulse <= '0;
@@ -600,11 +647,26 @@ module tb_top;
         lsu_wait_disp = lsu_disp;
       end
     end else if (lsu_wait) fail("lsu: dispatch withdrawn before it was taken");
+    if (mma_valid === 1'b1) begin
+      if (mma_wait && mma_disp !== mma_wait_disp) fail("mma: dispatch changed before it was taken");
+      if (!mma_wait) dispatches++;
+      if (mma_ready) begin
+        op = check_dispatch(UNIT_MMA, mma_disp, mma_operands);
+        mma_port.accept(cycle, mma_disp, mma_operands, op);
+        mma_outstanding.push_back(mma_port.inflight[int'(mma_disp.warp)][$]);
+        mma_wait = 1'b0;
+      end else begin
+        mma_wait = 1'b1;
+        mma_wait_disp = mma_disp;
+      end
+    end else if (mma_wait) fail("mma: dispatch withdrawn before it was taken");
     if (dispatches > 1) fail($sformatf("dispatch: %0d dispatches in one cycle", dispatches));
     sfu_held_run = (sfu_valid === 1'b1 && sfu_ready !== 1'b1) ? sfu_held_run + 1 : 0;
     lsu_held_run = (lsu_valid === 1'b1 && lsu_ready !== 1'b1) ? lsu_held_run + 1 : 0;
+    mma_held_run = (mma_valid === 1'b1 && mma_ready !== 1'b1) ? mma_held_run + 1 : 0;
     cover_next.sfu_held_long = sfu_held_run == LONG_HOLD;
     cover_next.lsu_held_long = lsu_held_run == LONG_HOLD;
+    cover_next.mma_held_long = mma_held_run == LONG_HOLD;
 
     // Variable-latency results
     if (sfu_result_valid && sfu_result_ready === 1'b1) begin
@@ -614,6 +676,10 @@ module tb_top;
     if (lsu_result_valid && lsu_result_ready === 1'b1) begin
       cover_next.lsu_result_overtakes = retire_lsu(lsu_port.presenting);
       lsu_port.result_taken();
+    end
+    if (mma_result_valid && mma_result_ready === 1'b1) begin
+      cover_next.mma_result_overtakes = retire_mma(mma_port.presenting);
+      mma_port.result_taken();
     end
 
     // Fill
@@ -630,6 +696,7 @@ module tb_top;
 
     while (model.errors.size() > 0) fail(model.errors.pop_front());
     while (lsu_port.errors.size() > 0) fail(lsu_port.errors.pop_front());
+    while (mma_port.errors.size() > 0) fail(mma_port.errors.pop_front());
 
     if (stall_phase_open) stall_lower_held &= stall_present();
     cover_apb();
@@ -650,8 +717,10 @@ module tb_top;
       fma_result_valid <= 1'b0;
       sfu_result_valid <= 1'b0;
       lsu_result_valid <= 1'b0;
+      mma_result_valid <= 1'b0;
       sfu_ready <= 1'b0;
       lsu_ready <= 1'b0;
+      mma_ready <= 1'b0;
       return;
     end
 
@@ -691,6 +760,11 @@ module tb_top;
     lsu_result_valid <= lsu_port.drive_result_valid;
     lsu_result <= lsu_port.drive_result;
     lsu_result_data <= lsu_port.drive_data;
+    mma_port.tick(cycle);
+    mma_ready <= mma_port.drive_ready;
+    mma_result_valid <= mma_port.drive_result_valid;
+    mma_result <= mma_port.drive_result;
+    mma_result_data <= mma_port.drive_data;
   endtask
 
   // Reset of the block and every model with it
@@ -706,8 +780,10 @@ module tb_top;
     fma_port.reset();
     sfu_port.reset();
     lsu_port.reset();
+    mma_port.reset();
     sfu_wait = 1'b0;
     lsu_wait = 1'b0;
+    mma_wait = 1'b0;
     launch_err_sticky = 0;
     cover_reset();
     rst_n <= 1'b1;
@@ -832,7 +908,7 @@ module tb_top;
   task automatic wait_finished(int limit = 200000);
     longint start = cycle;
     while (!(model.all_finished() && model.pending_dispatches() == 0 && sfu_port.idle()
-             && lsu_port.idle())) begin
+             && lsu_port.idle() && mma_port.idle())) begin
       @(negedge clk);
       if (cycle - start > limit) begin
         fail("watchdog: warps did not finish");
@@ -929,6 +1005,7 @@ module tb_top;
     wait_cycles(2);
     while (model.errors.size() > 0) fail(model.errors.pop_front());
     while (lsu_port.errors.size() > 0) fail(lsu_port.errors.pop_front());
+    while (mma_port.errors.size() > 0) fail(mma_port.errors.pop_front());
     $display("INFO cycles %0d issued %0d faults %0d fills %0d", cycle, model.total_issue,
              model.fault_count, fe.fills);
     if (error_count == 0) begin
@@ -974,6 +1051,7 @@ module tb_top;
   `include "cws_tb_tests.svh"
   `include "cws_tb_barrier_tests.svh"
   `include "cws_tb_status_tests.svh"
+  `include "cws_tb_mma_tests.svh"
 
   // Test selection
   initial begin
@@ -997,6 +1075,10 @@ module tb_top;
     lsu_result_valid = 1'b0;
     lsu_result = '0;
     lsu_result_data = '0;
+    mma_ready = 1'b0;
+    mma_result_valid = 1'b0;
+    mma_result = '0;
+    mma_result_data = '0;
     psel = 1'b0;
     penable = 1'b0;
     pwrite = 1'b0;
@@ -1011,6 +1093,7 @@ module tb_top;
     tests_started = 1'b0;
     sfu_wait = 1'b0;
     lsu_wait = 1'b0;
+    mma_wait = 1'b0;
     cover_next = '0;
     cover_pulse = '0;
     policy_split_cycle = -1;
@@ -1028,6 +1111,7 @@ module tb_top;
     fma_port = new(FMA_LATENCY, 1, rng.next());
     sfu_port = new(0, rng.next());
     lsu_port = new(1, rng.next());
+    mma_port = new(rng.next());
     reset_stats();
     env_ready = 1'b1;
     do_reset(5);
@@ -1204,6 +1288,18 @@ module tb_top;
   cover property (@(posedge clk) disable iff (!rst_n) cover_pulse.sfu_result_overtakes);
   c_lsu_result_across_warps :
   cover property (@(posedge clk) disable iff (!rst_n) cover_pulse.lsu_result_overtakes);
+
+  // MMA port and the result queue
+  c_mma_dispatch_held :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      mma_valid && !mma_ready ##1 mma_valid && mma_ready);
+  c_mma_dispatch_held_long :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_pulse.mma_held_long);
+  c_mma_result_out_of_order :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_pulse.mma_result_overtakes);
+  c_three_results_valid :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      sfu_result_valid && lsu_result_valid && mma_result_valid);
 
   // Issue and policy
   c_back_to_back_issue :
