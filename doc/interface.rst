@@ -4,7 +4,8 @@ Cuyuni-WS interface specification
 Cuyuni-WS is the issue stage of one GPU shader-core sub-partition. The front
 end fills decoded micro-ops into two buffer entries per warp. The block issues
 at most one warp micro-op per cycle, reads its operands from the register file
-and dispatches it with 32 lanes of operands to the ALU, FMA, SFU or LSU port.
+and dispatches it with 32 lanes of operands to the ALU, FMA, SFU, LSU or MMA
+(matrix-multiply-accumulate) port.
 Results come back on the same ports and are written into the register file.
 Control micro-ops (branches, reconvergence, exit and the CTA barrier) are
 resolved inside the block, which tells the front end where each warp fetches
@@ -130,35 +131,37 @@ Ports
      - in
      - ``row_data_t``
      - ``NUM_LANES`` x 32 bits of result data
-   * - ``o_sfu_valid``, ``o_lsu_valid``
+   * - ``o_sfu_valid``, ``o_lsu_valid``, ``o_mma_valid``
      - out
      - 1
-     - A dispatch to the SFU or LSU port is offered
-   * - ``i_sfu_ready``, ``i_lsu_ready``
+     - A dispatch to the SFU, LSU or MMA port is offered
+   * - ``i_sfu_ready``, ``i_lsu_ready``, ``i_mma_ready``
      - in
      - 1
      - The unit takes the dispatch
-   * - ``o_sfu``, ``o_lsu``
+   * - ``o_sfu``, ``o_lsu``, ``o_mma``
      - out
      - ``disp_t``
      - Dispatch header
-   * - ``o_sfu_operands``, ``o_lsu_operands``
+   * - ``o_sfu_operands``, ``o_lsu_operands``, ``o_mma_operands``
      - out
      - ``operands_t``
      - Three source operands
-   * - ``i_sfu_result_valid``, ``i_lsu_result_valid``
+   * - ``i_sfu_result_valid``, ``i_lsu_result_valid``,
+       ``i_mma_result_valid``
      - in
      - 1
      - A variable-latency result is offered
-   * - ``o_sfu_result_ready``, ``o_lsu_result_ready``
+   * - ``o_sfu_result_ready``, ``o_lsu_result_ready``,
+       ``o_mma_result_ready``
      - out
      - 1
      - The block takes the result
-   * - ``i_sfu_result``, ``i_lsu_result``
+   * - ``i_sfu_result``, ``i_lsu_result``, ``i_mma_result``
      - in
      - ``vres_t``
      - Result header
-   * - ``i_sfu_result_data``, ``i_lsu_result_data``
+   * - ``i_sfu_result_data``, ``i_lsu_result_data``, ``i_mma_result_data``
      - in
      - ``row_data_t``
      - Result data
@@ -225,11 +228,11 @@ The front end delivers each micro-op as a ``uop_t`` (150 bits at full size).
    * - ``unit``
      - 3
      - ``UNIT_ALU`` 0, ``UNIT_FMA`` 1, ``UNIT_SFU`` 2, ``UNIT_LSU`` 3,
-       ``UNIT_CTRL`` 4. Values 5 to 7 fault at issue with
+       ``UNIT_CTRL`` 4, ``UNIT_MMA`` 5. Values 6 and 7 fault at issue with
        ``FAULT_BAD_UNIT``.
    * - ``opcode``
      - 8
-     - Passed unchanged to the ALU, FMA, SFU and LSU ports, where the unit
+     - Passed unchanged to the ALU, FMA, SFU, LSU and MMA ports, where the unit
        gives it its meaning. For ``UNIT_CTRL`` it selects the control
        operation (see below).
    * - ``dst_en``
@@ -310,7 +313,7 @@ Lane masks
 ----------
 
 Every micro-op issues with its warp's current active mask. ALU and FMA results
-are written only into the lanes of the dispatched mask. SFU and LSU results
+are written only into the lanes of the dispatched mask. SFU, LSU and MMA results
 are written into the lanes of the mask that the unit returns, which must be
 the dispatched mask. Every other lane of the register keeps its value.
 
@@ -366,7 +369,24 @@ Each dispatch carries a ``disp_t`` header and an ``operands_t`` payload.
      - pc of the micro-op
 
 ``operands_t`` is indexed ``[source][lane][bit]`` with 3 sources of
-``NUM_LANES`` x 32 bits. A disabled source and a source of R255 are zero.
+``NUM_LANES`` x 32 bits. The same two rules hold on all five ports.
+
+* An enabled source other than R255 arrives as the whole register row,
+  lanes 0 to ``NUM_LANES`` - 1, whatever the dispatch mask holds. A lane
+  outside the mask carries that lane of the register just as an active lane
+  does, which is the value of the warp's latest earlier write to the lane in
+  program order (undefined if the lane was never written since the launch).
+* A disabled source (its ``src_en`` bit low) and a source of R255 arrive as
+  zeros in every lane.
+
+The second rule also holds when the micro-op takes a collector whose slot
+still holds a row that the warp's previous micro-op kept with its reuse bit.
+A kept row serves only an enabled source of the same register in the same
+source position, and every other slot is read from its bank or cleared. For
+example, an FMA with reuse set on all three sources, followed by an MMA of
+the same warp with ``src2`` disabled, gives the MMA port zeros in every lane
+of source 2, although the collector's third slot held the FMA's third
+source.
 
 The ALU and FMA ports have no ready, and the unit takes every dispatch. Valid
 is high for one cycle per dispatch. For every dispatch with ``dst_en`` = 1 the
@@ -376,12 +396,12 @@ in cycle D + 4 with the dispatch's warp and ``dst``. A dispatch with
 ``dst_en`` = 0 returns nothing. The lane mask of the write comes from the
 block's own record of the dispatch.
 
-The SFU and LSU ports use valid and ready, and a dispatch stays on the port
-until it is taken. Every SFU and LSU dispatch returns exactly one result on
-``i_sfu_result_valid`` and ``o_sfu_result_ready`` (the LSU likewise), whether
-it has a destination or not. A store and any other micro-op with ``dst_en`` =
-0 returns a completion with ``dst_en`` = 0, whose data is ignored. Results
-return in any order.
+The SFU, LSU and MMA ports use valid and ready, and a dispatch stays on the
+port until it is taken. Every SFU, LSU and MMA dispatch returns exactly one
+result on ``i_sfu_result_valid`` and ``o_sfu_result_ready`` (the LSU and MMA
+likewise), whether it has a destination or not. A store and any other
+micro-op with ``dst_en`` = 0 returns a completion with ``dst_en`` = 0, whose
+data is ignored. Results return in any order.
 
 .. list-table::
    :header-rows: 1
@@ -422,27 +442,28 @@ result from a new one.
 Outstanding limit
 ~~~~~~~~~~~~~~~~~
 
-A warp can have at most 63 SFU micro-ops and at most 63 LSU micro-ops in the
-block. Each unit has its own count per warp, and every micro-op of the unit
-is counted, with a destination or without. A micro-op counts from the cycle
-after its issue cycle up to and including the cycle in which its result or
-completion leaves the block's result queue. A result taken in cycle T leaves
-the queue in T + 1 at the earliest. A completion without a destination
-leaves in T + 1 when no older result waits in the queue, and a result with a
+A warp can have at most 63 SFU micro-ops, at most 63 LSU micro-ops and at
+most 63 MMA micro-ops in the block. Each of the three units has its own
+count per warp, and every micro-op of the unit is counted, with a
+destination or without. A micro-op counts from the cycle after its issue
+cycle up to and including the cycle in which its result or completion
+leaves the block's result queue. A result taken in cycle T leaves the queue
+in T + 1 at the earliest. A completion without a destination leaves in
+T + 1 when no older result waits in the queue, and a result with a
 destination waits further for a cycle with no ALU or FMA write and a free
 write-buffer entry in its bank.
 
 The limit holds the micro-op at issue, so it waits in its warp's buffer and
-takes no collector. A warp's SFU micro-op can issue in cycle t + 1 only if
-the warp's SFU count in cycle t, plus one when the warp issues an SFU
-micro-op in cycle t, is below 63, and the same holds for the LSU. A warp
+takes no collector. A warp's micro-op of one of the three units can issue in
+cycle t + 1 only if the warp's count for that unit in cycle t, plus one when
+the warp issues a micro-op of the same unit in cycle t, is below 63. A warp
 whose head is held shows cause 3 (scoreboard) in the stall counters. The
 micro-ops of other warps issue and dispatch as usual, and so do the warp's
 own micro-ops that issued before the held one. Because a warp issues in
 program order, nothing behind the held micro-op issues either.
 
 As a result, the following bounds hold at every cycle, for each warp and
-for the SFU and the LSU alike.
+for the SFU, the LSU and the MMA alike.
 
 * The warp's micro-ops of the unit issued so far (``o_trace_valid``), less
   the warp's results of the unit taken so far, are at most 63.
@@ -464,15 +485,135 @@ with a destination are held earlier by the scoreboard's eight entries). The
 first 63 issue and are dispatched. The 64th stays in the warp's buffer as
 its head, and from the cycle after the 63rd is offered none of the warp's
 micro-ops sits in a collector. Other warps keep issuing and dispatching
-through all eight collectors. When the SFU returns one result of the warp in
-cycle T, with no other result in the block, the result leaves the queue in
-T + 1, the count is 62 in T + 2, the 64th issues in T + 3 and it is offered
-on the port in T + 6 when nothing else conflicts. Cycle T + 2 is charged to
-cause 5 when no other warp issues.
+through the collectors that the caps leave them (see Collector caps). When
+the SFU returns one result of the warp in cycle T, with no other result in
+the block, the result leaves the queue in T + 1, the count is 62 in T + 2,
+the 64th issues in T + 3 and it is offered on the port in T + 6 when nothing
+else conflicts. Cycle T + 2 is charged to cause 5 when no other warp issues.
+
+The MMA follows the same rule with the same cycles. An MMA micro-op reads
+up to three sources, and "nothing else conflicts" includes its own reads,
+which must fall in different banks to be made in one cycle. The 64th MMA of
+a warp at its limit, with a completion taken in cycle T as above and its
+enabled sources in three different banks (or disabled, R255 or served from
+a reuse copy), issues in T + 3 and is offered on the MMA port in T + 6.
+Each further source in a bank already read for it, other than the same
+register, delays the offer by one cycle.
 
 The limit does not stop micro-ops for a port that refuses its dispatches
-from waiting in collectors. While the unit keeps its ready low, such
-micro-ops of one warp or of several can fill every collector.
+from waiting in collectors, up to the collector caps. While the SFU keeps
+its ready low, SFU micro-ops of one warp or of several hold up to
+``UNIT_COLL_CAP`` collectors, and the collectors that the caps keep free go
+to the other units.
+
+Result queue
+~~~~~~~~~~~~
+
+SFU, LSU and MMA results enter one result queue of four entries, and the
+queue writes them into the register file one at a time in queue order. The
+three result readies depend only on the number of results the queue holds
+and on a priority pointer, both registered, and never on a result valid in
+the same cycle. The pointer names the SFU, LSU or MMA port and is SFU after
+reset. With F free entries at the start of a cycle (four less the results
+held), the ports are ready as follows, counting in the circular order SFU,
+LSU, MMA from the pointer:
+
+* the port the pointer names is ready when F is at least 1,
+* the port after it is ready when F is at least 2,
+* the third port is ready when F is at least 3.
+
+The pointer moves to the next port in that order at the end of every cycle,
+except a cycle in which the port it names offers a result and F is 0, when
+it stays. Results taken in one cycle enter the queue in the order SFU, LSU,
+MMA, whatever the pointer names, and are written in that order.
+
+So no port waits for ever. In every cycle with F at least 1, the pointer
+either moves one port closer to a waiting result or names its port, which
+is then ready. A result offered on a port is therefore taken at the latest
+in the third cycle of its offer in which F is at least 1, and at most three
+results of the other two ports are taken while it waits. F does not stay 0
+for ever, because once the queue's head has waited 16 cycles the block
+dispatches no ALU or FMA micro-op with a destination until the head is
+written, so the head's bank soon has a free write-buffer entry.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Results offered in one cycle, pointer at SFU
+     - F
+     - Taken in that cycle
+   * - SFU, LSU and MMA
+     - 3 or 4
+     - All three, queued SFU, LSU, MMA
+   * - SFU, LSU and MMA
+     - 2
+     - SFU and LSU. The pointer moves to LSU and the MMA waits.
+   * - LSU and MMA
+     - 2
+     - LSU. The pointer moves to LSU.
+   * - SFU, LSU and MMA
+     - 1
+     - SFU. The pointer moves to LSU.
+   * - SFU and MMA
+     - 0
+     - None. The pointer stays at SFU.
+   * - LSU and MMA
+     - 0
+     - None. The pointer moves to LSU.
+
+With the pointer at another port the table holds with the ports renamed in
+circular order. For example, with the pointer at MMA and F = 2, results on
+all three ports take the MMA and the SFU, queued SFU then MMA, and the LSU
+waits.
+
+Collector caps
+~~~~~~~~~~~~~~
+
+An SFU, LSU or MMA micro-op can wait in its collector for as long as its
+unit keeps ready low. Two caps keep collectors for the ALU, FMA and control
+micro-ops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cap
+     - Bounds
+     - Full and layout size
+     - Proof size
+   * - ``UNIT_COLL_CAP``
+     - Collectors held by the micro-ops of one of the SFU, LSU and MMA ports
+       (``NUM_COLLECTORS`` / 2)
+     - 4
+     - 1
+   * - ``VAR_COLL_CAP``
+     - Collectors held by SFU, LSU and MMA micro-ops together
+       (``NUM_COLLECTORS`` - 2)
+     - 6
+     - 1
+
+A micro-op holds its collector from the cycle after its issue cycle up to
+and including the cycle before its dispatch cycle. An SFU micro-op can issue
+in cycle t only if in cycle t fewer than ``UNIT_COLL_CAP`` SFU micro-ops
+hold a collector and fewer than ``VAR_COLL_CAP`` SFU, LSU and MMA micro-ops
+together hold one, and the same holds for LSU and MMA micro-ops. The counts
+cover the micro-ops issued before cycle t, so the check has no lag. A
+micro-op over a cap waits at issue as its warp's head and never takes a
+collector, and its warp shows cause 4 (collector) in the stall counters.
+The caps never hold ALU, FMA or control micro-ops.
+
+A micro-op no longer counts in its dispatch cycle D, and its collector is
+free from D, so a capped head that is otherwise ready can issue in cycle D.
+
+For example, at full size with ``i_sfu_ready`` held low, warps 0 to 5 each
+have one SFU micro-op ready and no other work. The first to reach dispatch
+is offered on the SFU port, where it stays. The next four wait in
+collectors, and the last is over the SFU cap and stays in its buffer. The
+cycles in which nothing issues are charged to cause 4. When the SFU takes
+the offered micro-op in cycle T, the oldest waiting one is offered in
+T + 1, and the capped micro-op issues in T + 1. With four LSU micro-ops and
+two SFU micro-ops waiting, an MMA micro-op is over ``VAR_COLL_CAP`` and
+waits, while ALU and FMA micro-ops of every warp go on through the two
+collectors that are left.
 
 Front-end events
 ----------------
@@ -543,7 +684,7 @@ until it is launched again.
      - A register outside the warp's allocation, at issue
    * - ``FAULT_BAD_UNIT``
      - 2
-     - Unit 5 to 7, at issue
+     - Unit 6 or 7, at issue
    * - ``FAULT_BAD_CTRL``
      - 3
      - An unknown control opcode, at issue
@@ -572,7 +713,8 @@ cycle is the cycle in which ``o_trace_valid`` is high for the micro-op. Its
 dispatch cycle is the first cycle in which the port's valid is high for it.
 With no conflict (a free collector, no bank conflict, a free writeback slot
 and write credit, and a free port) the dispatch cycle is the issue cycle plus
-3.
+3. The collector caps act before issue (see Collector caps), so they never
+delay a dispatch after its issue.
 
 At most one micro-op issues and at most one is dispatched per cycle. One warp
 can issue on consecutive cycles when its second micro-op does not depend on
@@ -597,8 +739,8 @@ Warp life
 A launch makes the warp active, with the active mask and the live mask both
 equal to the launch thread mask, and a LAUNCH event follows. The warp becomes
 draining when EXIT leaves no live thread or when it faults. It becomes idle
-when everything it issued has completed (every result written and every SFU
-and LSU result returned) and its last event has been sent. An idle warp can
+when everything it issued has completed (every result written and every
+SFU, LSU and MMA result returned) and its last event has been sent. An idle warp can
 be launched again.
 
 Divergence in the stack build
@@ -986,8 +1128,8 @@ of a write-only register returns 0 without error.
    * - 0x040
      - ``COUNTER_CTRL``
      - WO
-     - [0] write 1 to clear ``CYCLE_COUNT``, ``ISSUE_COUNT`` and every
-       ``STALL_COUNT``
+     - [0] write 1 to clear ``CYCLE_COUNT``, ``ISSUE_COUNT``,
+       ``READ_COUNT`` and every ``STALL_COUNT``
    * - 0x044
      - ``CYCLE_COUNT``
      - RO
@@ -996,6 +1138,10 @@ of a write-only register returns 0 without error.
      - ``ISSUE_COUNT``
      - RO
      - [31:0] issued micro-ops, wrapping
+   * - 0x04C
+     - ``READ_COUNT``
+     - RO
+     - [31:0] register rows read from the banks for operands, wrapping
    * - 0x050 + 4k
      - ``STALL_COUNT[k]``
      - RO
@@ -1044,8 +1190,9 @@ Every cycle after reset or clear adds one to ``CYCLE_COUNT`` and one either to
 ``ISSUE_COUNT`` (a micro-op issued) or to exactly one ``STALL_COUNT``. A clear
 written in the access phase takes effect in that cycle, and the next cycle
 counts from zero. A cycle without issue is charged to the highest cause that
-any warp shows. ``CYCLE_COUNT``, ``ISSUE_COUNT`` and every ``STALL_COUNT``
-wrap from 0xFFFFFFFF to 0, and ``FAULT_COUNT`` stays at 0xFFFFFFFF.
+any warp shows. ``CYCLE_COUNT``, ``ISSUE_COUNT``, ``READ_COUNT`` and every
+``STALL_COUNT`` wrap from 0xFFFFFFFF to 0, and ``FAULT_COUNT`` stays at
+0xFFFFFFFF.
 
 .. list-table::
    :header-rows: 1
@@ -1069,11 +1216,12 @@ wrap from 0xFFFFFFFF to 0, and ``FAULT_COUNT`` stays at 0xFFFFFFFF.
        its unit's outstanding limit or by a fault at issue.
    * - 4
      - collector
-     - A head could issue but no collector is free.
+     - A head could issue but no collector is free, or its micro-op is over
+       a collector cap (see Collector caps).
    * - 5
      - pipeline
-     - A head could issue and a collector is free, but the one-cycle
-       eligibility lag held it.
+     - A head could issue, is over no collector cap and a collector is
+       free, but the one-cycle eligibility lag held it.
 
 Cause 5 comes from the scheduler deciding one cycle ahead which warps may
 issue. A warp may issue in cycle t only if in cycle t - 1 it was active and
@@ -1090,7 +1238,9 @@ the scoreboard, finds enough free scoreboard entries, is not held by the
 outstanding limit (see Outstanding limit) and has no fault at issue. A head that is ready in cycle t without meeting either rule in cycle
 t - 1 can issue in t + 1 at the earliest. In a cycle t with a collector free
 and some head ready, no micro-op issues, and the cycle is charged to cause 5,
-exactly when no ready head met either rule in cycle t - 1. These are the
+exactly when no ready head met either rule in cycle t - 1 and some ready
+head is over no collector cap. The caps are checked in cycle t itself and
+play no part in the rules above. These are the
 usual ways a head becomes ready, each with the cycle it is charged when no
 other warp issues:
 
@@ -1111,8 +1261,8 @@ other warp issues:
        dependency
      - R + 1
      - R + 2
-   * - An SFU or LSU result that leaves the result queue in cycle Q and
-       brings the warp's count for the head's unit below 63
+   * - An SFU, LSU or MMA result that leaves the result queue in cycle Q
+       and brings the warp's count for the head's unit below 63
      - Q + 1
      - Q + 2
 
@@ -1127,6 +1277,33 @@ cycles after it count as cause 2 again. ``STALL_COUNT[5]`` thus rises by
 exactly one. A warp alone that is offered an independent micro-op in every
 cycle issues in a repeating pattern of two issue cycles and one cause 5
 cycle, because its buffer takes no fill while both entries are full.
+
+``READ_COUNT`` adds one for every register row read from a bank for the
+operands of a micro-op, control micro-ops included. A source takes a read
+when it is enabled, is not R255 and is not served from a reuse copy, and
+sources of one micro-op that name the same register share one read, which
+counts once. A micro-op's reads are made after its issue cycle and before
+its dispatch cycle, so a read of ``READ_COUNT`` whose access phase is in
+cycle C counts the reads of every micro-op dispatched at or before C and of
+no micro-op issued after C. ``COUNTER_CTRL`` clears it with the other
+counters.
+
+A source is served from a reuse copy when the warp's micro-op issued just
+before it named the same register in the same source position with that
+reuse bit set, and the earlier micro-op was dispatched at or before the
+later one's issue cycle, so the later one takes the collector the earlier
+one left. The copy is lost when the warp is launched, exits or faults, and
+when another
+warp's micro-op takes the collector. Another warp takes a collector that
+holds reuse copies only when no other collector is free.
+
+For example, a warp issues an MMA with A, B and C in R0, R1 and R2 and
+reuse set on sources 0 and 1, and once the MMA has been dispatched, a
+second MMA with A, B and C in R0, R1 and R3. ``READ_COUNT`` rises by four:
+three reads for the first micro-op and one (R3) for the second. Had the
+second issued before the first's dispatch cycle, it would have taken
+another collector and read all three sources, and the count would rise by
+six.
 
 Fault status
 ~~~~~~~~~~~~
@@ -1153,7 +1330,8 @@ Reset
 -----
 
 While ``i_rst_n`` is low every ready output (``o_uop_ready``,
-``o_sfu_result_ready``, ``o_lsu_result_ready`` and ``o_pready``) is low, every
+``o_sfu_result_ready``, ``o_lsu_result_ready``, ``o_mma_result_ready`` and
+``o_pready``) is low, every
 valid output is low from the first clock edge in reset, and arriving results
 are ignored. Reset ends every warp, so all warps are idle, and drops every
 micro-op in flight. It clears the counters, the fault and launch status and
@@ -1207,6 +1385,19 @@ Requests meeting on one resource
    * - A fill to a warp in the cycle in which it is flushed by a fault or an
        exit
      - The fill is dropped.
+   * - SFU, LSU and MMA results offered in one cycle
+     - The ports are ready as the result queue's free entries and priority
+       pointer allow (see Result queue). Results taken in one cycle enter
+       the queue in the order SFU, LSU, MMA, and no port waits past the
+       third cycle of its offer with a free entry.
+   * - Variable-latency micro-ops of several warps and units meeting on the
+       collectors while their ports refuse them
+     - At most ``UNIT_COLL_CAP`` collectors hold micro-ops of one of the
+       SFU, LSU and MMA ports and at most ``VAR_COLL_CAP`` hold them all
+       together. A micro-op over a cap waits at issue (cause 4).
+   * - The dispatch of an SFU, LSU or MMA micro-op in cycle D and a head
+       held by a collector cap that the micro-op counted toward
+     - The head can issue in cycle D.
 
 Load-store unit
 ---------------

@@ -5,25 +5,34 @@ package cws_pkg;
   // Sizes
   // The full size is the default. CWS_SIZE_LAYOUT selects the layout size
   // and CWS_SIZE_PROOF the formal proof size. Every unit reads these
-  // values, so one define resizes the whole block.
+  // values, so one define resizes the whole block. The collector caps bound
+  // the collectors that SFU, LSU and MMA micro-ops hold, per unit and all
+  // three together. Two collectors leave no room for the usual caps, so the
+  // proof size sets both to one.
 `ifdef CWS_SIZE_PROOF
   localparam int NUM_WARPS = 4;
   localparam int NUM_LANES = 4;
   localparam int NUM_BANKS = 2;
   localparam int NUM_COLLECTORS = 2;
   localparam int BANK_ROWS = 16;
+  localparam int UNIT_COLL_CAP = 1;
+  localparam int VAR_COLL_CAP = 1;
 `elsif CWS_SIZE_LAYOUT
   localparam int NUM_WARPS = 8;
   localparam int NUM_LANES = 16;
   localparam int NUM_BANKS = 4;
   localparam int NUM_COLLECTORS = 8;
   localparam int BANK_ROWS = 128;
+  localparam int UNIT_COLL_CAP = NUM_COLLECTORS / 2;
+  localparam int VAR_COLL_CAP = NUM_COLLECTORS - 2;
 `else
   localparam int NUM_WARPS = 16;
   localparam int NUM_LANES = 32;
   localparam int NUM_BANKS = 4;
   localparam int NUM_COLLECTORS = 8;
   localparam int BANK_ROWS = 128;
+  localparam int UNIT_COLL_CAP = NUM_COLLECTORS / 2;
+  localparam int VAR_COLL_CAP = NUM_COLLECTORS - 2;
 `endif
 
   // Fixed values
@@ -79,7 +88,8 @@ package cws_pkg;
     UNIT_FMA  = 3'd1,
     UNIT_SFU  = 3'd2,
     UNIT_LSU  = 3'd3,
-    UNIT_CTRL = 3'd4
+    UNIT_CTRL = 3'd4,
+    UNIT_MMA  = 3'd5
   } unit_e;
 
   // Control opcodes
@@ -193,7 +203,7 @@ package cws_pkg;
     logic [3:0]              fault;
   } ibuf_entry_t;
 
-  // Dispatch header on the four execution ports
+  // Dispatch header on the five execution ports
   typedef struct packed {
     logic [WARP_W-1:0]    warp;
     logic [OPCODE_W-1:0]  opcode;
@@ -317,6 +327,7 @@ package cws_pkg;
   localparam logic [APB_ADDR_W-1:0] ADDR_COUNTER_CTRL = 12'h040;
   localparam logic [APB_ADDR_W-1:0] ADDR_CYCLE_COUNT = 12'h044;
   localparam logic [APB_ADDR_W-1:0] ADDR_ISSUE_COUNT = 12'h048;
+  localparam logic [APB_ADDR_W-1:0] ADDR_READ_COUNT = 12'h04C;
   localparam logic [APB_ADDR_W-1:0] ADDR_STALL_BASE = 12'h050;
 
   // ID register: block code, then the major and minor release

@@ -62,6 +62,16 @@ module cws_top
     input  vres_t     i_lsu_result,
     input  row_data_t i_lsu_result_data,
 
+    // MMA port
+    output logic      o_mma_valid,
+    input  logic      i_mma_ready,
+    output disp_t     o_mma,
+    output operands_t o_mma_operands,
+    input  logic      i_mma_result_valid,
+    output logic      o_mma_result_ready,
+    input  vres_t     i_mma_result,
+    input  row_data_t i_mma_result_data,
+
     // APB4 slave
     input  logic                  i_psel,
     input  logic                  i_penable,
@@ -487,6 +497,12 @@ module cws_top
         .o_active_mask (active_mask)
     );
   end
+
+  // MMA port, not yet connected
+  assign o_mma_valid        = 1'b0;
+  assign o_mma              = '0;
+  assign o_mma_operands     = '0;
+  assign o_mma_result_ready = 1'b0;
 
   // Issue trace
   assign o_trace_valid = issue_valid;

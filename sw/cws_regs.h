@@ -22,6 +22,7 @@
 #define CWS_COUNTER_CTRL_OFFSET   0x040u
 #define CWS_CYCLE_COUNT_OFFSET    0x044u
 #define CWS_ISSUE_COUNT_OFFSET    0x048u
+#define CWS_READ_COUNT_OFFSET     0x04Cu
 #define CWS_STALL_COUNT_OFFSET(k) (0x050u + 4u * (uint32_t)(k))
 #define CWS_STALL_COUNT_NUM       6u
 
@@ -130,6 +131,16 @@ enum cws_fault {
 
 /* COUNTER_CTRL */
 #define CWS_COUNTER_CTRL_CLEAR (0x1u << 0)
+
+/* Micro-op unit field */
+enum cws_unit {
+  CWS_UNIT_ALU = 0,
+  CWS_UNIT_FMA = 1,
+  CWS_UNIT_SFU = 2,
+  CWS_UNIT_LSU = 3,
+  CWS_UNIT_CTRL = 4,
+  CWS_UNIT_MMA = 5
+};
 
 /* STALL_COUNT index */
 enum cws_stall {
