@@ -30,6 +30,7 @@ bit status_watch;
 port_mark_t fill_marks[$];
 port_mark_t trace_marks[$];
 port_mark_t alu_result_marks[$];
+port_mark_t mma_offer_marks[$];
 fault_pair_t fault_pairs[$];
 
 // SFU, LSU and MMA dispatches offered and results taken, per warp
@@ -52,6 +53,30 @@ int unsigned limit_held_pc;
 longint limit_held_issue;
 logic faults_met_seen;
 
+// Collectors held by SFU, LSU and MMA micro-ops, counted at the ports in every test
+int coll_issued[NUM_VAR];
+int coll_dispatched[NUM_VAR];
+int coll_held[NUM_VAR];
+int coll_held_sum;
+int coll_peak[NUM_VAR];
+int coll_sum_peak;
+bit coll_holding[NUM_VAR];
+bit coll_over[NUM_VAR];
+bit coll_sum_over;
+logic [NUM_VAR-1:0] coll_unit_capped;
+logic coll_sum_capped;
+
+// Result queue: priority pointer (0 SFU, 1 LSU, 2 MMA) and the wait of each offer
+int rq_pointer;
+int rq_free_cycles[NUM_VAR];
+int rq_others[NUM_VAR];
+int rq_worst_free_cycles[NUM_VAR];
+int rq_worst_others[NUM_VAR];
+longint rq_offer_start[NUM_VAR];
+longint rq_worst_wait[NUM_VAR];
+bit rq_open[NUM_VAR];
+bit rq_reported;
+
 string status_test_names[] = '{
     "stall_pipeline_exact",
     "two_faults_one_cycle",
@@ -72,7 +97,131 @@ initial begin
   var_at_limit = '0;
   faults_met_seen = 1'b0;
   var_clear();
+  coll_clear();
+  rq_clear();
 end
+
+function automatic void coll_clear();
+  for (int u = 0; u < NUM_VAR; u++) begin
+    coll_issued[u] = 0;
+    coll_dispatched[u] = 0;
+    coll_held[u] = 0;
+    coll_holding[u] = 1'b0;
+  end
+  coll_held_sum = 0;
+  coll_unit_capped = '0;
+  coll_sum_capped = 1'b0;
+endfunction
+
+function automatic void rq_clear();
+  rq_pointer = VAR_SFU;
+  for (int u = 0; u < NUM_VAR; u++) begin
+    rq_free_cycles[u] = 0;
+    rq_others[u] = 0;
+    rq_open[u] = 1'b0;
+  end
+endfunction
+
+// Unit of a traced micro-op, or -1 for the ALU, FMA and control
+function automatic int var_unit_of(int w, int unsigned pc);
+  uop_t u;
+  if (model.warps[w].prog == null || !model.warps[w].prog.has(pc)) return -1;
+  u = model.warps[w].prog.get(pc);
+  case (u.unit)
+    UNIT_SFU: return VAR_SFU;
+    UNIT_LSU: return VAR_LSU;
+    UNIT_MMA: return VAR_MMA;
+    default:  return -1;
+  endcase
+endfunction
+
+// A micro-op holds its collector from the cycle after its issue cycle up to
+// the cycle before its dispatch cycle, so this cycle's dispatches leave the
+// count before it is checked and this cycle's issue joins it afterwards.
+function automatic void count_collectors();
+  logic valid[NUM_VAR] = '{sfu_valid, lsu_valid, mma_valid};
+  int unit;
+  coll_held_sum = 0;
+  for (int u = 0; u < NUM_VAR; u++) begin
+    if (valid[u] === 1'b1 && !coll_holding[u]) coll_dispatched[u]++;
+    coll_holding[u] = valid[u] === 1'b1;
+    coll_held[u] = coll_issued[u] - coll_dispatched[u];
+    coll_held_sum += coll_held[u];
+    if (coll_held[u] > coll_peak[u]) coll_peak[u] = coll_held[u];
+    coll_unit_capped[u] = coll_held[u] == UNIT_COLL_CAP;
+    if (coll_held[u] > UNIT_COLL_CAP && !coll_over[u]) begin
+      coll_over[u] = 1'b1;
+      fail($sformatf("caps: %0d %s micro-ops hold collectors, the cap is %0d", coll_held[u],
+                     VAR_NAME[u], UNIT_COLL_CAP));
+    end
+  end
+  if (coll_held_sum > coll_sum_peak) coll_sum_peak = coll_held_sum;
+  coll_sum_capped = coll_held_sum == VAR_COLL_CAP;
+  if (coll_held_sum > VAR_COLL_CAP && !coll_sum_over) begin
+    coll_sum_over = 1'b1;
+    fail($sformatf("caps: %0d SFU, LSU and MMA micro-ops hold collectors (%0d %0d %0d), the cap is %0d",
+                   coll_held_sum, coll_held[VAR_SFU], coll_held[VAR_LSU], coll_held[VAR_MMA],
+                   VAR_COLL_CAP));
+  end
+  if (trace_valid === 1'b1) begin
+    unit = var_unit_of(int'(trace.warp), trace.pc);
+    if (unit >= 0) coll_issued[unit]++;
+  end
+endfunction
+
+// The readies must be the first F ports from the pointer in the order SFU,
+// LSU, MMA, for some F. An offer must be taken by its third cycle with a
+// free entry, with at most three results of the other ports taken before it.
+function automatic void check_result_queue();
+  logic valid[NUM_VAR] = '{sfu_result_valid, lsu_result_valid, mma_result_valid};
+  logic ready[NUM_VAR] = '{sfu_result_ready, lsu_result_ready, mma_result_ready};
+  bit taken[NUM_VAR];
+  int free = 0;
+  int taken_count = 0;
+  bit match = 1'b1;
+  for (int u = 0; u < NUM_VAR; u++) free += ready[u] === 1'b1;
+  for (int k = 0; k < NUM_VAR; k++) begin
+    if ((ready[(rq_pointer+k)%NUM_VAR] === 1'b1) != (free > k)) match = 1'b0;
+  end
+  if (!match && !rq_reported) begin
+    rq_reported = 1'b1;
+    fail($sformatf("result queue: readies SFU %b LSU %b MMA %b with the pointer at %s",
+                   ready[VAR_SFU], ready[VAR_LSU], ready[VAR_MMA], VAR_NAME[rq_pointer]));
+  end
+  for (int u = 0; u < NUM_VAR; u++) begin
+    taken[u] = valid[u] === 1'b1 && ready[u] === 1'b1;
+    taken_count += taken[u];
+  end
+  for (int u = 0; u < NUM_VAR; u++) begin
+    if (valid[u] !== 1'b1) begin
+      rq_free_cycles[u] = 0;
+      rq_others[u] = 0;
+      rq_open[u] = 1'b0;
+      continue;
+    end
+    if (!rq_open[u]) begin
+      rq_open[u] = 1'b1;
+      rq_offer_start[u] = cycle;
+    end
+    if (free > 0) rq_free_cycles[u]++;
+    if (rq_free_cycles[u] > rq_worst_free_cycles[u]) rq_worst_free_cycles[u] = rq_free_cycles[u];
+    if (taken[u]) begin
+      if ((rq_free_cycles[u] > 3 || rq_others[u] > 3) && !rq_reported) begin
+        rq_reported = 1'b1;
+        fail($sformatf("result queue: %s result taken in its cycle %0d with a free entry, after %0d other results",
+                       VAR_NAME[u], rq_free_cycles[u], rq_others[u]));
+      end
+      if (cycle - rq_offer_start[u] > rq_worst_wait[u]) rq_worst_wait[u] = cycle - rq_offer_start[u];
+      rq_free_cycles[u] = 0;
+      rq_others[u] = 0;
+      rq_open[u] = 1'b0;
+    end else begin
+      rq_others[u] += taken_count;
+      if (rq_others[u] > rq_worst_others[u]) rq_worst_others[u] = rq_others[u];
+    end
+  end
+  if (!(valid[rq_pointer] === 1'b1 && free == 0)) rq_pointer = (rq_pointer + 1) % NUM_VAR;
+endfunction
 
 function automatic void var_clear();
   for (int w = 0; w < NUM_WARPS; w++) begin
@@ -177,14 +326,20 @@ function automatic void sample_status();
   if (!rst_n) begin
     var_clear();
     var_at_limit = '0;
+    coll_clear();
+    rq_clear();
     return;
   end
+  count_collectors();
+  check_result_queue();
   if (!status_watch) return;
   if (uop_valid === 1'b1 && uop_ready[uop_warp] === 1'b1)
     fill_marks.push_back('{cycle, int'(uop_warp), uop.pc});
   if (trace_valid === 1'b1) trace_marks.push_back('{cycle, int'(trace.warp), trace.pc});
   if (alu_result_valid === 1'b1)
     alu_result_marks.push_back('{cycle, int'(alu_result_warp), int'(alu_result_dst)});
+  if (mma_valid === 1'b1 && !var_holding[VAR_MMA])
+    mma_offer_marks.push_back('{cycle, int'(mma_disp.warp), mma_disp.pc});
   count_var(VAR_SFU, sfu_valid, sfu_ready, sfu_disp, sfu_result_valid, sfu_result_ready,
             sfu_result);
   count_var(VAR_LSU, lsu_valid, lsu_ready, lsu_disp, lsu_result_valid, lsu_result_ready,
@@ -911,6 +1066,14 @@ c_lsu_outstanding_limit :
 cover property (@(posedge clk) disable iff (!rst_n) var_at_limit[VAR_LSU]);
 c_mma_outstanding_limit :
 cover property (@(posedge clk) disable iff (!rst_n) var_at_limit[VAR_MMA]);
+c_sfu_collector_cap :
+cover property (@(posedge clk) disable iff (!rst_n) coll_unit_capped[VAR_SFU]);
+c_lsu_collector_cap :
+cover property (@(posedge clk) disable iff (!rst_n) coll_unit_capped[VAR_LSU]);
+c_mma_collector_cap :
+cover property (@(posedge clk) disable iff (!rst_n) coll_unit_capped[VAR_MMA]);
+c_var_collector_cap :
+cover property (@(posedge clk) disable iff (!rst_n) coll_sum_capped);
 c_fault_events_back_to_back :
 cover property (@(posedge clk) disable iff (!rst_n)
     event_valid && event_out.kind == EVT_FAULT

@@ -333,11 +333,10 @@ module tb_top;
            op.uop.dst,
            op.mask
            ));
-    // The MMA port gets whole rows, the other ports the active lanes
+    // Every port gets whole rows, inactive lanes included
     for (int i = 0; i < NUM_SRCS; i++) begin
       for (int l = 0; l < NUM_LANES; l++) begin
-        if ((op.mask[l] || unit == UNIT_MMA) && op.opknown[i][l] && ops[i][l] !== op.opval[i][l])
-        begin
+        if (op.opknown[i][l] && ops[i][l] !== op.opval[i][l]) begin
           fail($sformatf(
                "dispatch: warp %0d pc %0d source %0d (R%0d) lane %0d is %08h, expected %08h",
                w,
