@@ -4,7 +4,7 @@ Cuyuni-WS verification
 The top-level testbench drives the issue stage through its ports. The only
 internal signals it reads are one handshake, for two figures of
 ``perf_divergent`` that have no target. A front-end model fills each warp's
-micro-ops, four port models play the execution units over one memory, an APB4 driver launches warps and reads the
+micro-ops, five port models play the execution units over one memory, an APB4 driver launches warps and reads the
 registers, and every transaction that leaves the block is checked against a
 transaction-level SIMT reference model. The model and the tests are written
 from the Cuyuni-WS interface specification, without reference to the RTL.
@@ -51,6 +51,12 @@ Every model draws random numbers from its own xorshift generator seeded from
        requests in order and lets warps overtake each other. A hold can
        delay one warp by a fixed number of cycles. Each load is compared at
        the moment it is performed with the value the model predicts.
+   * - MMA port
+     - Randomized ready and latency, results returned in any order, like
+       the SFU port. Each result row is computed from the three whole rows
+       the port received with the MMA unit's reference arithmetic
+       (``cws_mma_ref_pkg``), so every lane holds its element of D, inside
+       the mask or not.
    * - APB driver
      - One setup cycle and access cycles until PREADY, with PSLVERR checked
        on every access.
@@ -64,11 +70,21 @@ The checks run in every test:
   the per-warp issue count and (pc, mask) sequence equal the model's exactly.
 * Every dispatch matches one issued micro-op of its warp and pc (exactly
   once), comes on the right port, and carries the expected opcode, immediate,
-  destination and mask. Every source is compared in every active lane,
-  including zero for disabled sources and R255.
+  destination and mask. Every source is compared in every lane, inactive
+  lanes included, because every port gets whole register rows, and a
+  disabled source and R255 must be zero in every lane.
 * LSU micro-ops of one warp are dispatched in program order, at most one
-  dispatch starts per cycle, and an SFU or LSU dispatch stays unchanged until
-  it is taken.
+  dispatch starts per cycle, and an SFU, LSU or MMA dispatch stays unchanged
+  until it is taken.
+* The SFU, LSU and MMA micro-ops that hold collectors, counted from the
+  cycle after the trace shows them to the cycle before their port first
+  offers them, are at most 4 of each unit and at most 6 together.
+* The three result readies are, in every cycle, the first F ports from the
+  result queue's priority pointer in the order SFU, LSU, MMA, for some F.
+  The testbench follows the pointer from the readies and valids it sees.
+  Every result offered is taken by the third cycle of its offer in which
+  some ready is high, with at most three results of the other two ports
+  taken before it.
 * Every event matches the head of the model's expected events for its warp.
 * At the end the model must have seen every warp finish, no issued micro-op
   may be left undispatched, every port must be empty, WARP_STATUS must show
@@ -182,6 +198,10 @@ testbench gives them the following meaning. Operands are a, b and c (sources
      -
      - no memory access, returns a completion
 
+MMA opcodes keep the meaning of the specification's MMA opcodes, and both
+the MMA port model and the reference model compute D with the MMA unit's
+reference arithmetic. An opcode with an error returns a row of zeros.
+
 Memory is word addressed. A word never written reads as
 ``(address * 0x9E3779B1) ^ 0x5BD1E995``. Within one store the lanes are
 written in increasing order. The tests keep every warp in its own address
@@ -210,6 +230,11 @@ would give a different result.
 * Register contents are unknown after launch. The model tracks which lanes
   of which registers are known and compares only those. Every kernel writes
   its registers before it reads them.
+* An MMA reads every lane of its three rows when it issues. A lane of D is
+  known only when every lane it reads (four of A, four of B and its own
+  lane of C) is known. The random tests draw MMAs only for warps launched
+  with every lane, so that a branch condition never depends on a lane the
+  model does not know.
 * The model applies a store to its memory when the store issues. This gives
   the right order because warps share data only across a CTA barrier, and
   the groups of one warp share it through the LSU, which performs one warp's
@@ -388,7 +413,7 @@ Where a test needs another program in the barrier build, the table says so.
      -
    * - ``fault_causes_and_status``
      - Register out of range (source, third source, destination, zero-size
-       allocation), bad unit 5 to 7 over a register fault, bad control
+       allocation), bad unit 6 and 7 over a register fault, bad control
        opcodes (BSSY, BSYNC, 9, 255), SYNC on an empty stack and an orphan
        SYNC, each with FAULT_STATUS, FAULT_PC, FAULT_COUNT and their clear.
        The barrier build takes SSY and SYNC as the bad opcodes, and a barrier
@@ -438,15 +463,18 @@ Where a test needs another program in the barrier build, the table says so.
        micro-ops withheld (2), a head waiting on an SFU result held for a
        long time (3), a warp alone at BAR (1), then BAR and withheld
        micro-ops (2), then those two and the SFU dependency (3), then the
-       SFU port refusing while ten warps offer 30 SFU micro-ops, so the
-       collectors are full and ready heads remain (4). A busy phase with
+       SFU port refusing while ten warps offer 30 SFU micro-ops, so exactly
+       five issue (one offered and four at the SFU cap) and the ready heads
+       left are over the cap (4). A busy phase with
        ALU, FMA, SFU and LSU work checks the sum rule, ISSUE_COUNT against
        the trace, cause 1 at 0 and cause 5 at most ISSUE_COUNT.
      -
    * - ``random`` and ``random_long``
      - Random structured programs on 16 warps in CTAs of one to four:
        ALU, FMA, SFU and LSU operations on random registers, random reuse
-       flags, nested if-else, divergent loops, BAR, about one warp in ten
+       flags, MMAs after about one operation in ten in warps launched with
+       every lane (some with an erroring opcode, no destination or C
+       disabled), nested if-else, divergent loops, BAR, about one warp in ten
        ending in a fault, random launch masks, fill gaps, SFU and LSU
        backpressure and latency, LSU holds, random policy writes, two waves
        of launches. In the barrier build the regions of one block share a
@@ -506,6 +534,60 @@ Where a test needs another program in the barrier build, the table says so.
        64th issue in T + 3 and be offered in T + 6, with one cause 5 cycle,
        and the ALU micro-op behind it issues before the next LSU micro-op
        waits again.
+     -
+   * - ``mma_pair_reuse``
+     - One warp alone runs MMA pairs with reuse on A and B, the two slices
+       of one MMA. With the second of each pair held in the front end until
+       the first is offered, READ_COUNT must rise by exactly 4 a pair. Sent
+       back to back, the second takes another collector and a pair must read
+       6 rows. ISSUE_COUNT must rise by 2 a pair in both runs.
+     - X4
+   * - ``mma_chain``
+     - Four warps each run six MMAs a slice, every D the next C, over the
+       sign and wrap or saturate variants.
+     -
+   * - ``mma_partial_mask``
+     - MMAs in nested divergent regions, written into registers that hold
+       known values in every lane, then one MMA with the full mask reading
+       the mixed rows. The dispatch check sees whole rows, and the final
+       register dump sees that only active lanes were written.
+     -
+   * - ``mma_no_dst``
+     - 24 MMAs without a destination, with R255 as destination and with
+       ``dst_en`` low over a register number that a later micro-op reads.
+       Then a warp exits with six completions held in the MMA port and must
+       read as draining in WARP_STATUS until they return.
+     - X4
+   * - ``mma_x1_disabled_source``
+     - An FMA, an SFU micro-op, a store and an MMA, each with reuse on all
+       three sources, each followed by an MMA of the same warp whose third
+       source names the same register but is disabled, or is R255. The MMA
+       port must get zeros as C, and D must equal A x B. One warp runs at a
+       time.
+     - X1
+   * - ``mma_outstanding_limit``
+     - Warp 0 has 63 MMAs without a destination behind a port that takes
+       them and returns none, then three more whose enabled sources are in
+       three banks, in two (one extra read) and in one (two extra reads),
+       while warps 1 and 2 run MMA and ALU work. Warp 0 must offer exactly
+       63 and issue nothing behind them, then charge every cycle to cause 3
+       once alone. Each completion taken in cycle T must let the next held
+       MMA issue in T + 3 and be offered in T + 6, T + 7 and T + 8.
+     - X4
+   * - ``var_ports_stalled_caps``
+     - Three phases in which two of the SFU, LSU and MMA ports refuse their
+       dispatches (2,000 cycles for the SFU and LSU, then 800 cycles each
+       for LSU and MMA, and MMA and SFU) under round-robin. Two warps bring
+       the first unit to its cap of 4 collectors, two more bring the three
+       units together to their cap of 6, and warps 4 to 15 run ALU work.
+       Every ALU warp must issue, ALU micro-ops must issue in every block of
+       100 cycles, and the ALU issue rate is printed without a target.
+     - X5
+   * - ``mma_result_queue_fairness``
+     - SFU, LSU and MMA results of twelve warps are held in the port models
+       and released together while four warps run ALU and FMA work, so all
+       three result ports offer for at least 200 cycles. The result queue
+       checker bounds every wait, and the longest waits are printed.
      -
    * - ``barrier_election_lock_holder``
      - Threads 0 and 31 spin on a flag at one pc, threads 1 and 30 at

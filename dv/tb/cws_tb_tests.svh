@@ -1150,6 +1150,7 @@ task automatic test_apb_regs();
       ADDR_FAULT_COUNT,
       ADDR_CYCLE_COUNT,
       ADDR_ISSUE_COUNT,
+      ADDR_READ_COUNT,
       12'h050,
       12'h054,
       12'h058,
@@ -1161,7 +1162,6 @@ task automatic test_apb_regs();
       12'h00C,
       12'h02C,
       12'h03C,
-      12'h04C,
       12'h068,
       12'h100,
       12'hFFC
@@ -1182,12 +1182,14 @@ task automatic test_apb_regs();
   apb_expect(ADDR_FAULT_PC, 0);
   apb_expect(ADDR_FAULT_COUNT, 0);
   apb_expect(ADDR_ISSUE_COUNT, 0);
+  apb_expect(ADDR_READ_COUNT, 0);
   for (int k = 1; k < NUM_STALL_CAUSES; k++) apb_expect(ADDR_STALL_BASE + 12'(4 * k), 0);
   // Read-only registers refuse writes and keep their values
   foreach (ro[i]) apb_write(ro[i], 32'hFFFF_FFFF, 4'hF, 1);
   apb_expect(ADDR_ID, BLOCK_ID);
   apb_expect(ADDR_FAULT_COUNT, 0);
   apb_expect(ADDR_ISSUE_COUNT, 0);
+  apb_expect(ADDR_READ_COUNT, 0);
   // Write-only registers read as zero
   apb_expect(ADDR_LAUNCH_CMD, 0);
   apb_expect(ADDR_COUNTER_CTRL, 0);
@@ -1848,19 +1850,20 @@ task automatic test_stall_causes();
   wait_sfu_taken(2);
   expect_stall_phase("BAR, withheld micro-ops and SFU dependency", STALL_SCOREBOARD);
 
-  // Collectors filled by SFU micro-ops that the port refuses
+  // SFU micro-ops that the port refuses: one offered, the cap in collectors, the rest held at issue
   sfu_port.stall_until = cycle + HOLD;
   issued = trace_count;
   for (int w = 3; w < 13; w++) launch(w, sfu_only(3));
   wait_quiet();
   issued = trace_count - issued;
   $display("INFO %0d of 30 SFU micro-ops issued with the SFU port refusing", issued);
-  if (issued < NUM_COLLECTORS || issued >= 30)
+  if (issued != UNIT_COLL_CAP + 1)
     fail($sformatf(
-         "stall: %0d SFU micro-ops issued while the port refused, so the collectors are not the limit",
-         issued
+         "stall: %0d SFU micro-ops issued while the port refused, expected %0d in collectors and one offered",
+         issued,
+         UNIT_COLL_CAP
          ));
-  expect_stall_phase("collectors held by refused SFU micro-ops", STALL_COLLECTOR);
+  expect_stall_phase("SFU micro-ops over the cap of refused SFU micro-ops", STALL_COLLECTOR);
 
   release_port(sfu_port);
   fe.gap[1] = 0;
