@@ -725,6 +725,25 @@ The tests named below are the ones that hit each point at the listed seeds.
   hit by the random tests, ``war_stalled_collector``,
   ``waw_variable_latency``, ``stall_causes`` and ``divergent_loads_and_sfu``,
   the LSU one also by the LSU and barrier tests.
+* ``c_mma_dispatch_held`` counts an MMA dispatch that waits at least one
+  cycle for ready and is then taken, and ``c_mma_dispatch_held_long`` one
+  that waits 100 cycles. Short holds come from the random tests, long ones
+  from ``var_ports_stalled_caps``. ``c_mma_result_out_of_order`` counts an
+  MMA result returned while an older MMA dispatch is still out (random
+  tests, ``mma_result_queue_fairness``).
+* ``c_three_results_valid`` counts a cycle in which the SFU, LSU and MMA
+  ports all offer a result (``mma_result_queue_fairness``).
+* ``c_sfu_outstanding_limit``, ``c_lsu_outstanding_limit`` and
+  ``c_mma_outstanding_limit`` count cycles in which a warp has 63
+  dispatches of the unit offered and their results not taken
+  (``sfu_lsu_outstanding_limit``, ``lsu_limit_held_at_issue`` and
+  ``mma_outstanding_limit``).
+* ``c_sfu_collector_cap``, ``c_lsu_collector_cap`` and
+  ``c_mma_collector_cap`` count cycles in which the unit's micro-ops hold 4
+  collectors, and ``c_var_collector_cap`` cycles in which the three units'
+  micro-ops hold 6 together, counted as in the cap check above. Each phase
+  of ``var_ports_stalled_caps`` brings one unit to its cap and the three
+  together to theirs.
 * ``c_back_to_back_issue`` counts one warp traced in two consecutive cycles.
   Every test hits it, ``perf_alu`` most often.
 * ``c_all_warps_issue_gto`` and ``c_all_warps_issue_rr`` count rounds in

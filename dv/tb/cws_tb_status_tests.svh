@@ -140,11 +140,12 @@ endfunction
 // count before it is checked and this cycle's issue joins it afterwards.
 function automatic void count_collectors();
   logic valid[NUM_VAR] = '{sfu_valid, lsu_valid, mma_valid};
+  logic ready[NUM_VAR] = '{sfu_ready, lsu_ready, mma_ready};
   int unit;
   coll_held_sum = 0;
   for (int u = 0; u < NUM_VAR; u++) begin
     if (valid[u] === 1'b1 && !coll_holding[u]) coll_dispatched[u]++;
-    coll_holding[u] = valid[u] === 1'b1;
+    coll_holding[u] = valid[u] === 1'b1 && ready[u] !== 1'b1;
     coll_held[u] = coll_issued[u] - coll_dispatched[u];
     coll_held_sum += coll_held[u];
     if (coll_held[u] > coll_peak[u]) coll_peak[u] = coll_held[u];

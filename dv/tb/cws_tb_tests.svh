@@ -1413,6 +1413,11 @@ endfunction
 task automatic test_random(int length);
   int cta_of  [NUM_WARPS];
   int cta_size[NUM_WARPS];
+  // The MMA port draws from its own generator, so the other draws stay as they were
+  cws_rng mma_rng = new(seed * 7127 + 5);
+  mma_port.ready_pct = mma_rng.range(30, 100);
+  mma_port.lat_min = 1;
+  mma_port.lat_max = mma_rng.range(1, 40);
   fe.gap_pct = rng.range(0, 40);
   fe.gap_max = rng.range(1, 6);
   sfu_port.ready_pct = rng.range(30, 100);
