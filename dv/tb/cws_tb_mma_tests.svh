@@ -51,12 +51,15 @@ task automatic test_mma_chain();
     cws_builder b = new();
     prologue(b, w, 8);
     mma_rows(b, 8, 8, w, 7);
-    mma_rows(b, 16, MMA_SLICE_COUNT, w + 5, 7);
+    // C starts near both ends of the signed range, so sums wrap or clamp
+    void'(b.movi(16, 32'h7FFF_F000 + w));
+    void'(b.movi(17, 32'h8000_0F00 + w));
     for (int i = 0; i < 6; i++) begin
       for (int s = 0; s < MMA_SLICE_COUNT; s++) begin
         int c = (i == 0) ? 16 + s : 18 + 2 * (i - 1) + s;
-        void'(b.mma(mma_op(s, (i + w) % 4 == 3, (i + w) % 2, (i + w) / 2 % 2), 18 + 2 * i + s,
-                    8 + (i + w) % 4, 12 + (i + 2 * w) % 4, c));
+        int v = i + w;
+        void'(b.mma(mma_op(s, v / 4 % 2, v % 2, v / 2 % 2), 18 + 2 * i + s, 8 + v % 4,
+                    12 + (i + 2 * w) % 4, c));
       end
     end
     b.dump_and_exit(1, 0, 30);
