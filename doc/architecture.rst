@@ -5,7 +5,7 @@ Cuyuni-WS is the issue stage of one shader-core sub-partition. Decoded
 micro-ops wait in per-warp buffers, the scheduler issues one warp per cycle
 into an operand collector, the collector reads its sources from four
 single-port register-file banks, and dispatch sends the micro-op with 32
-lanes of operands to the ALU, FMA, SFU or LSU port. Results come back through
+lanes of operands to the ALU, FMA, SFU, LSU or MMA port. Results come back through
 writeback into the banks and release the scoreboard. Control micro-ops
 (branch, reconvergence, exit, CTA barrier) never leave the block. The
 divergence unit resolves them and tells the front end where each warp fetches
@@ -51,8 +51,11 @@ the whole block.
 
 Three sources per micro-op, eight scoreboard entries per warp, four
 write-buffer entries per bank, an ALU latency of 4 and an FMA latency of 6 are
-fixed. The top parameter ``DIVERGENCE`` selects the stack build or the barrier
-build.
+fixed. The collector caps follow the collector count: ``UNIT_COLL_CAP`` is
+``NUM_COLLECTORS`` / 2 and ``VAR_COLL_CAP`` is ``NUM_COLLECTORS`` - 2, which
+gives 4 and 6 at eight collectors. Two collectors leave no room for that
+rule, so the proof size uses 1 and 1. The top parameter ``DIVERGENCE``
+selects the stack build or the barrier build.
 
 Units
 -----
@@ -74,9 +77,10 @@ Units
      - Warp states, launch checks, register allocation, CTA records and the
        CTA barrier, drain after exit and fault, and the event channel.
    * - ``cws_scheduler``
-     - Registered eligibility, the per-warp SFU and LSU counts of the
-       outstanding limit, the greedy-then-oldest and loose round-robin pick,
-       collector choice, issue faults and the stall cause.
+     - Registered eligibility, the per-warp SFU, LSU and MMA counts of the
+       outstanding limit, the collector caps, the greedy-then-oldest and
+       loose round-robin pick, collector choice, issue faults and the stall
+       cause.
    * - ``cws_scoreboard``
      - Eight entries per warp with a pending-write flag and a pending-read
        count.
@@ -90,11 +94,12 @@ Units
        read-modify-write drains.
    * - ``cws_dispatch``
      - Oldest-ready dispatch with the memory and control ordering rules, the
-       port registers, the reservation shift register and the write-buffer
-       credits.
+       five port registers, the reservation shift register and the
+       write-buffer credits.
    * - ``cws_writeback``
-     - Fixed-latency result capture, the variable-latency result queue, the
-       single register-file write per cycle, and per-warp in-flight counts.
+     - Fixed-latency result capture, the variable-latency result queue for
+       the SFU, LSU and MMA with its rotating priority, the single
+       register-file write per cycle, and per-warp in-flight counts.
    * - ``cws_div_stack``
      - The stack build's divergence unit.
    * - ``cws_div_barrier``
@@ -104,7 +109,7 @@ Units
      - The barrier build's group election in three pipelined steps.
    * - ``cws_apb_regs``
      - The APB4 register block. Its parameter ``COUNTER_W`` (32 by default)
-       sets the width of the fault, cycle, issue and stall counters, which
+       sets the width of the fault, cycle, issue, read and stall counters, which
        read zero-extended, so a unit testbench can reach their wrap and
        saturation at 8 bits.
    * - ``cws_sram_1rw``
@@ -172,16 +177,27 @@ otherwise takes the eldest warp by launch order. Loose round-robin takes the
 first eligible warp after the last issuer. The policy register is read by
 every pick, so a write takes effect from the next pick.
 
-Each warp also has a six-bit count of its SFU micro-ops and one of its LSU
-micro-ops, raised at issue and lowered when the result leaves the writeback
-queue. A head for a unit whose count is 63 is not eligible, so it waits in
-its buffer and never takes a collector. For the warp that issues now the
+Each warp also has a six-bit count of its SFU micro-ops, one of its LSU
+micro-ops and one of its MMA micro-ops, raised at issue and lowered when the
+result leaves the writeback queue. A head for a unit whose count is 63 is not
+eligible, so it waits in its buffer and never takes a collector. For the warp that issues now the
 check applies to the second entry and adds the head when both are for the
 same unit, so a count of 62 holds that second entry as well. Only the
 registered counts are compared. A result that leaves the queue in the
 current cycle is seen by the next cycle's check, which keeps the queue's pop
 off the eligibility path and costs a freed warp one cycle. A held head shows
 as a scoreboard stall.
+
+The collector caps are not part of the eligibility. The scheduler counts the
+collectors that SFU, LSU and MMA micro-ops hold, raising a count at issue
+and lowering it at the dispatch pick, and registers one flag per unit and
+one for all three that says the cap is reached. The pick masks a candidate
+whose head is for a capped unit, which costs two gates after flops and the
+head's unit decode. Because the flags come from the next counts, a pick in
+cycle D - 1 frees its place for cycle D, the cycle in which the collector
+itself is free, and a freed place is never lost to the eligibility lag. A
+capped head shows as a collector stall. ALU, FMA and control micro-ops never
+see the caps, so the FMA and ALU issue rates do not depend on them.
 
 A head with a fault flag never issues. The scheduler reports it to the warp
 table, which flushes the warp's buffer and drains the warp.
@@ -261,6 +277,15 @@ dispatch multiplexer is one 8:1 network shared by the four port registers, at
 collectors are about twice the Little's-law need of 0.8 FMA micro-ops per
 cycle held about five cycles, and sixteen would double the read crossbar.
 
+A micro-op for a port whose unit refuses it stays in its collector, and
+before the MMA port arrived four SFU and four LSU micro-ops could take all
+eight. Two caps, checked at issue, now keep collectors for the ALU, FMA and
+control work. Micro-ops of one variable-latency port hold at most four
+collectors, and those of the SFU, LSU and MMA together at most six, so two
+are always left for the rest. At its full rate of one micro-op every two
+cycles, held three to four cycles each, the MMA needs about two collectors,
+so the cap of four leaves it room.
+
 Reuse
 ~~~~~
 
@@ -298,8 +323,17 @@ limit is their only bound, and the in-flight count in writeback relies on it.
 An assertion in dispatch checks that a warp's micro-ops of one unit in
 collectors, plus those it counts, stay at or below 63.
 
+Dispatch counts each warp's MMA micro-ops in the same way, with its own
+limit of 63.
+
 The ALU and FMA port registers pulse valid for one cycle and have no ready.
-The SFU and LSU port registers hold the micro-op until the unit takes it.
+The SFU, LSU and MMA port registers hold the micro-op until the unit takes
+it. Every port register loads the whole operand bus of the picked collector,
+so every port gets whole register rows, inactive lanes included, and a
+disabled source or R255 arrives as the zeros its slot was cleared to. A slot
+that keeps a reuse copy from the warp's previous micro-op serves only a
+source that names the same register in the same position, and every other
+slot of the new micro-op is read or cleared at issue.
 Control micro-ops go to the divergence unit through an internal valid/ready
 port, with the branch condition of each lane taken from source 0.
 
@@ -325,17 +359,30 @@ Writeback
 
 Writeback registers each fixed-latency result with its booked slot and checks
 that the warp and destination returned by the unit match the booking. The
-result is written under the booked lane mask. SFU and LSU results enter one
-queue with ready, carrying the lane mask that the unit echoes, and are
-written under that mask. Stores return a completion with no destination,
-which leaves the queue without a write. There is one register-file write per
-cycle.
+result is written under the booked lane mask. SFU, LSU and MMA results
+enter one four-entry queue with ready, carrying the lane mask that the unit
+echoes, and are written under that mask. Stores and MMA micro-ops without a
+destination return a completion, which leaves the queue without a write.
+There is one register-file write per cycle.
+
+The three readies come from the queue's fill level and a one-hot priority
+pointer, both flops, so no unit's valid reaches another unit's ready. The
+port under the pointer needs one free entry, the next one in the order SFU,
+LSU, MMA two and the last three. The pointer steps on every cycle except
+when its own port offers a result into a full queue. A waiting port thus
+comes under the pointer within two cycles with a free entry and is taken in
+the third, and an idle port costs the others at most one cycle of its turn.
+Results taken together are queued SFU, LSU, MMA. The pointer holds at a
+port that waits on a full queue, rather than alternating every cycle as the
+two-port queue did, because an alternation gives no bound when the queue
+drains in step with it.
 
 Writeback also counts each warp's micro-ops in flight, from issue to their
 write, completion or resolution. A draining warp becomes idle when its count
-reaches zero. The count has 8 bits and stays at or below 143 at full size:
-eight in collectors, eight between pick and a fixed-latency write, 63 SFU
-and 63 LSU micro-ops, and one control micro-op.
+reaches zero, so a warp that exits waits for its MMA results as for its SFU
+and LSU ones. The count has 8 bits and stays at or below 206 at full size:
+eight in collectors, eight between pick and a fixed-latency write, 63 SFU,
+63 LSU and 63 MMA micro-ops, and one control micro-op.
 
 Warp table and events
 ---------------------

@@ -402,10 +402,12 @@ the table says. The rows are numbered apart from the others.
      - Every port gets a disabled source as zeros, as the issue stage's
        interface specification states, also from a collector whose slot
        holds a reused row. The MMA architecture now says so.
-     - ``mma_x1_stale_src2`` in the issue stage's testbench, both builds:
-       an FMA with reuse on every source and then an MMA of the same warp
-       with ``src2`` disabled, checked against the model, and the same after
-       an SFU and an LSU micro-op with reuse
+     - ``mma_x1_disabled_source`` in the issue stage's testbench, both
+       builds: a micro-op with reuse on its third source and then an MMA of
+       the same warp with ``src2`` disabled in the same collector, checked
+       against the model. The read-order checker bound into every top-level
+       test also requires zeros on any port for every source that is not
+       read.
    * - X2
      - The mixed target could not be met. Reading "MMA pairs and ALU
        micro-ops in equal numbers" as one ALU micro-op per pair makes two
@@ -440,7 +442,8 @@ the table says. The rows are numbered apart from the others.
        mechanisms the MMA port shares, with MMA micro-ops counted toward the
        limit and toward the drain at exit.
      - ``mma_no_dst`` and ``mma_outstanding_limit`` in the issue stage's
-       testbench
+       testbench, both builds, and the issue stage's assertions on the MMA
+       counts in the scheduler and dispatch
    * - X5
      - A cap per port does not keep collectors for the ALU and FMA. With
        the SFU and LSU readies both low, four SFU and four LSU micro-ops
@@ -451,4 +454,5 @@ the table says. The rows are numbered apart from the others.
        size).
      - ``var_ports_stalled_caps`` in the issue stage's testbench, both
        builds, with the SFU and LSU readies low for a long time while other
-       warps run ALU work, and the issue stage's assertion on both caps
+       warps run ALU work, the issue stage's assertions on both caps in
+       dispatch and the scheduler, and the proof ``caps`` at the proof size

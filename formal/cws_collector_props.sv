@@ -15,6 +15,7 @@ module cws_collector_props
     input logic         [NUM_WARPS-1:0]      i_warp_flush,
     input logic                              i_sfu_ready,
     input logic                              i_lsu_ready,
+    input logic                              i_mma_ready,
     input logic                              i_ctrl_ready,
     input logic         [NUM_BANKS-1:0][2:0] i_bank_used,
     input logic                              i_booked_write_valid,
@@ -26,7 +27,9 @@ module cws_collector_props
     input logic                              i_lsu_done_valid,
     input logic         [   WARP_W-1:0]      i_lsu_done_warp,
     input logic                              i_sfu_done_valid,
-    input logic         [   WARP_W-1:0]      i_sfu_done_warp
+    input logic         [   WARP_W-1:0]      i_sfu_done_warp,
+    input logic                              i_mma_done_valid,
+    input logic         [   WARP_W-1:0]      i_mma_done_warp
 );
 
   // Collector outputs
@@ -49,6 +52,7 @@ module cws_collector_props
   // Dispatch outputs
   logic                                                                      dispatch_valid;
   logic         [                 COLL_W-1:0]                                dispatch_coll;
+  logic         [                        2:0]                                dispatch_unit;
   logic                                                                      alu_valid;
   disp_t                                                                     alu;
   operands_t                                                                 alu_operands;
@@ -61,6 +65,9 @@ module cws_collector_props
   logic                                                                      lsu_valid;
   disp_t                                                                     lsu;
   operands_t                                                                 lsu_operands;
+  logic                                                                      mma_valid;
+  disp_t                                                                     mma;
+  operands_t                                                                 mma_operands;
   logic                                                                      ctrl_valid;
   ctrl_req_t                                                                 ctrl;
   booking_t                                                                  booking;
@@ -116,6 +123,7 @@ module cws_collector_props
       .i_coll_older        (older),
       .o_dispatch_valid    (dispatch_valid),
       .o_dispatch_coll     (dispatch_coll),
+      .o_dispatch_unit     (dispatch_unit),
       .o_alu_valid         (alu_valid),
       .o_alu               (alu),
       .o_alu_operands      (alu_operands),
@@ -130,6 +138,10 @@ module cws_collector_props
       .i_lsu_ready         (i_lsu_ready),
       .o_lsu               (lsu),
       .o_lsu_operands      (lsu_operands),
+      .o_mma_valid         (mma_valid),
+      .i_mma_ready         (i_mma_ready),
+      .o_mma               (mma),
+      .o_mma_operands      (mma_operands),
       .o_ctrl_valid        (ctrl_valid),
       .i_ctrl_ready        (i_ctrl_ready),
       .o_ctrl              (ctrl),
@@ -146,6 +158,8 @@ module cws_collector_props
       .i_lsu_done_warp     (i_lsu_done_warp),
       .i_sfu_done_valid    (i_sfu_done_valid),
       .i_sfu_done_warp     (i_sfu_done_warp),
+      .i_mma_done_valid    (i_mma_done_valid),
+      .i_mma_done_warp     (i_mma_done_warp),
       .o_retire_valid      (retire_valid),
       .o_retire_warp       (retire_warp)
   );
@@ -164,7 +178,7 @@ module cws_collector_props
     assume (i_rst_n == !init_r);
     if (i_issue_valid) begin
       assume (!busy[i_issue_coll]);
-      assume (i_issue.entry.unit <= UNIT_CTRL);
+      assume (i_issue.entry.unit <= UNIT_MMA);
     end
   end
 
@@ -198,10 +212,19 @@ module cws_collector_props
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !dispatch_valid || holds_r[dispatch_coll]);
 
-  // Dispatched as issued
+  // Dispatched as issued, to the port of its unit
   p_dispatch_intact :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !dispatch_valid || (uop[dispatch_coll] == shadow_r[dispatch_coll]));
+      !dispatch_valid || ((uop[dispatch_coll] == shadow_r[dispatch_coll])
+                          && (dispatch_unit == shadow_r[dispatch_coll].entry.unit)));
+
+  // Each dispatch loads exactly the port of its unit, and the MMA port
+  // only with an MMA micro-op
+  p_mma_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !dispatch_valid || ((dispatch_unit == UNIT_MMA) == (u_dispatch.load_mma
+                          && !u_dispatch.load_alu && !u_dispatch.load_fma && !u_dispatch.load_sfu
+                          && !u_dispatch.load_lsu && !u_dispatch.load_ctrl)));
 
   for (genvar c = 0; c < NUM_COLLECTORS; c++) begin : g_coll
     // Never lost: a collector stays busy exactly while it holds its micro-op

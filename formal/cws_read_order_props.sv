@@ -15,7 +15,7 @@ module cws_read_order_props
     input logic                                             i_clk,
     input logic                                             i_uop_valid,
     input logic      [      FILL_WARP_W-1:0]                i_uop_fill_warp,
-    input logic      [                  1:0]                i_uop_unit,
+    input logic      [                  2:0]                i_uop_unit,
     input logic                                             i_uop_dst_en,
     input logic      [        REG_SEL_W-1:0]                i_uop_dst,
     input logic      [         NUM_SRCS-1:0]                i_uop_src_en,
@@ -36,13 +36,20 @@ module cws_read_order_props
     input vres_t                                            i_lsu_result,
     input row_data_t                                        i_lsu_result_data,
     input logic      [$clog2(VAR_SLOTS)-1:0]                i_lsu_result_slot,
+    input logic                                             i_mma_ready,
+    input logic                                             i_mma_result_valid,
+    input vres_t                                            i_mma_result,
+    input row_data_t                                        i_mma_result_data,
+    input logic      [$clog2(VAR_SLOTS)-1:0]                i_mma_result_slot,
     input logic                                             i_ctrl_ready,
     input logic      [           WARP_W-1:0]                i_track_warp,
     input logic      [        REG_SEL_W-1:0]                i_track_code
 );
 
   localparam int SLOT_W = $clog2(VAR_SLOTS);
-  localparam int NUM_PORTS = 4;
+  localparam int NUM_PORTS = 5;
+  localparam int PORT_MMA = 4;
+  localparam int NUM_VAR = 3;
 
   // Reset in the first cycle only
   logic init_r = 1'b1;
@@ -68,7 +75,7 @@ module cws_read_order_props
 
   always_comb begin
     fill_uop        = '0;
-    fill_uop.unit   = 3'(i_uop_unit);
+    fill_uop.unit   = i_uop_unit;
     fill_uop.dst_en = i_uop_dst_en;
     fill_uop.dst    = register(i_uop_dst);
     fill_uop.src_en = i_uop_src_en;
@@ -163,6 +170,11 @@ module cws_read_order_props
   logic [        WARP_W-1:0]             lsu_done_warp;
   logic                                  sfu_done_valid;
   logic [        WARP_W-1:0]             sfu_done_warp;
+  logic                                  mma_done_valid;
+  logic [        WARP_W-1:0]             mma_done_warp;
+  logic                                  dispatch_valid;
+  logic [        COLL_W-1:0]             dispatch_coll;
+  logic [               2:0]             dispatch_unit;
 
   cws_scheduler u_scheduler (
       .i_clk             (i_clk),
@@ -186,6 +198,10 @@ module cws_read_order_props
       .i_sfu_done_warp   (sfu_done_warp),
       .i_lsu_done_valid  (lsu_done_valid),
       .i_lsu_done_warp   (lsu_done_warp),
+      .i_mma_done_valid  (mma_done_valid),
+      .i_mma_done_warp   (mma_done_warp),
+      .i_dispatch_valid  (dispatch_valid),
+      .i_dispatch_unit   (dispatch_unit),
       .o_issue_valid     (issue_valid),
       .o_issue_coll      (issue_coll),
       .o_issue           (issue),
@@ -210,8 +226,6 @@ module cws_read_order_props
   row_data_t [     NUM_BANKS-1:0]                                bank_data;
   logic      [     NUM_BANKS-1:0]                                drain_urgent;
   logic      [     NUM_BANKS-1:0][               2:0]            bank_used;
-  logic                                                          dispatch_valid;
-  logic      [        COLL_W-1:0]                                dispatch_coll;
 
   cws_collector u_collector (
       .i_clk           (i_clk),
@@ -285,6 +299,9 @@ module cws_read_order_props
   logic                   lsu_valid;
   disp_t                  lsu;
   operands_t              lsu_operands;
+  logic                   mma_valid;
+  disp_t                  mma;
+  operands_t              mma_operands;
   logic                   ctrl_valid;
   ctrl_req_t              ctrl;
   logic                   booked_write_valid;
@@ -306,6 +323,7 @@ module cws_read_order_props
       .i_coll_older        (coll_older),
       .o_dispatch_valid    (dispatch_valid),
       .o_dispatch_coll     (dispatch_coll),
+      .o_dispatch_unit     (dispatch_unit),
       .o_alu_valid         (alu_valid),
       .o_alu               (alu),
       .o_alu_operands      (alu_operands),
@@ -320,6 +338,10 @@ module cws_read_order_props
       .i_lsu_ready         (i_lsu_ready),
       .o_lsu               (lsu),
       .o_lsu_operands      (lsu_operands),
+      .o_mma_valid         (mma_valid),
+      .i_mma_ready         (i_mma_ready),
+      .o_mma               (mma),
+      .o_mma_operands      (mma_operands),
       .o_ctrl_valid        (ctrl_valid),
       .i_ctrl_ready        (i_ctrl_ready),
       .o_ctrl              (ctrl),
@@ -336,6 +358,8 @@ module cws_read_order_props
       .i_lsu_done_warp     (lsu_done_warp),
       .i_sfu_done_valid    (sfu_done_valid),
       .i_sfu_done_warp     (sfu_done_warp),
+      .i_mma_done_valid    (mma_done_valid),
+      .i_mma_done_warp     (mma_done_warp),
       .o_retire_valid      (retire_valid),
       .o_retire_warp       (retire_warp)
   );
@@ -349,6 +373,7 @@ module cws_read_order_props
   logic [    REG_W-1:0] fma_result_dst;
   logic                 sfu_result_ready;
   logic                 lsu_result_ready;
+  logic                 mma_result_ready;
   logic [NUM_WARPS-1:0] warp_quiet;
 
   cws_writeback u_writeback (
@@ -371,6 +396,10 @@ module cws_read_order_props
       .o_lsu_result_ready  (lsu_result_ready),
       .i_lsu_result        (i_lsu_result),
       .i_lsu_result_data   (i_lsu_result_data),
+      .i_mma_result_valid  (i_mma_result_valid),
+      .o_mma_result_ready  (mma_result_ready),
+      .i_mma_result        (i_mma_result),
+      .i_mma_result_data   (i_mma_result_data),
       .i_alloc_base        (alloc_base),
       .i_bank_used         (bank_used),
       .i_booked            (booked),
@@ -387,6 +416,8 @@ module cws_read_order_props
       .o_lsu_done_warp     (lsu_done_warp),
       .o_sfu_done_valid    (sfu_done_valid),
       .o_sfu_done_warp     (sfu_done_warp),
+      .o_mma_done_valid    (mma_done_valid),
+      .o_mma_done_warp     (mma_done_warp),
       .i_issue_valid       (issue_valid),
       .i_issue_warp        (issue.warp),
       .i_retire_valid      (retire_valid),
@@ -445,16 +476,16 @@ module cws_read_order_props
   // Each dispatch with a destination returns exactly one result, ALU_LATENCY
   // or FMA_LATENCY cycles after the dispatch cycle.
   typedef struct packed {
-    logic                   valid;
-    logic [WARP_W-1:0]      warp;
-    logic [REG_W-1:0]       dst;
-    logic                   mark;
-    logic [2*VAR_SLOTS-1:0] older_var;
+    logic                         valid;
+    logic [WARP_W-1:0]            warp;
+    logic [REG_W-1:0]             dst;
+    logic                         mark;
+    logic [NUM_VAR*VAR_SLOTS-1:0] older_var;
   } fixed_t;
 
   fixed_t [ALU_LATENCY-1:0] alu_pipe_r;
   fixed_t [FMA_LATENCY-1:0] fma_pipe_r;
-  logic   [2*VAR_SLOTS-1:0] var_out;
+  logic [NUM_VAR*VAR_SLOTS-1:0] var_out;
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
@@ -493,25 +524,34 @@ module cws_read_order_props
 
   var_t [VAR_SLOTS-1:0] sfu_slot_r;
   var_t [VAR_SLOTS-1:0] lsu_slot_r;
+  var_t [VAR_SLOTS-1:0] mma_slot_r;
   logic                 sfu_take;
   logic                 lsu_take;
+  logic                 mma_take;
   logic                 sfu_return;
   logic                 lsu_return;
+  logic                 mma_return;
   logic [   SLOT_W-1:0] sfu_free_slot;
   logic [   SLOT_W-1:0] lsu_free_slot;
+  logic [   SLOT_W-1:0] mma_free_slot;
   logic                 sfu_room;
   logic                 lsu_room;
+  logic                 mma_room;
 
   assign sfu_take   = sfu_valid && i_sfu_ready;
   assign lsu_take   = lsu_valid && i_lsu_ready;
+  assign mma_take   = mma_valid && i_mma_ready;
   assign sfu_return = i_sfu_result_valid && sfu_result_ready;
   assign lsu_return = i_lsu_result_valid && lsu_result_ready;
+  assign mma_return = i_mma_result_valid && mma_result_ready;
 
   always_comb begin
     sfu_room      = 1'b0;
     lsu_room      = 1'b0;
+    mma_room      = 1'b0;
     sfu_free_slot = '0;
     lsu_free_slot = '0;
+    mma_free_slot = '0;
     for (int s = VAR_SLOTS - 1; s >= 0; s--) begin
       if (!sfu_slot_r[s].valid) begin
         sfu_room      = 1'b1;
@@ -521,10 +561,15 @@ module cws_read_order_props
         lsu_room      = 1'b1;
         lsu_free_slot = SLOT_W'(s);
       end
+      if (!mma_slot_r[s].valid) begin
+        mma_room      = 1'b1;
+        mma_free_slot = SLOT_W'(s);
+      end
     end
     for (int s = 0; s < VAR_SLOTS; s++) begin
-      var_out[s]           = sfu_slot_r[s].valid && sfu_slot_r[s].dst_en;
-      var_out[VAR_SLOTS+s] = lsu_slot_r[s].valid && lsu_slot_r[s].dst_en;
+      var_out[s]             = sfu_slot_r[s].valid && sfu_slot_r[s].dst_en;
+      var_out[VAR_SLOTS+s]   = lsu_slot_r[s].valid && lsu_slot_r[s].dst_en;
+      var_out[2*VAR_SLOTS+s] = mma_slot_r[s].valid && mma_slot_r[s].dst_en;
     end
   end
 
@@ -532,6 +577,7 @@ module cws_read_order_props
     if (!rst_n) begin
       sfu_slot_r <= '0;
       lsu_slot_r <= '0;
+      mma_slot_r <= '0;
     end else begin
       if (sfu_return) begin
         sfu_slot_r[i_sfu_result_slot].valid <= 1'b0;
@@ -545,33 +591,48 @@ module cws_read_order_props
       if (lsu_take) begin
         lsu_slot_r[lsu_free_slot] <= '{1'b1, lsu.warp, lsu.dst_en, lsu.dst, lsu.mask, lsu.imm[0]};
       end
+      if (mma_return) begin
+        mma_slot_r[i_mma_result_slot].valid <= 1'b0;
+      end
+      if (mma_take) begin
+        mma_slot_r[mma_free_slot] <= '{1'b1, mma.warp, mma.dst_en, mma.dst, mma.mask, mma.imm[0]};
+      end
     end
   end
 
   // Held results
   logic                   sfu_result_held_r;
   logic                   lsu_result_held_r;
+  logic                   mma_result_held_r;
   vres_t                  sfu_result_r;
   vres_t                  lsu_result_r;
+  vres_t                  mma_result_r;
   row_data_t              sfu_result_data_r;
   row_data_t              lsu_result_data_r;
+  row_data_t              mma_result_data_r;
   logic      [SLOT_W-1:0] sfu_result_slot_r;
   logic      [SLOT_W-1:0] lsu_result_slot_r;
+  logic      [SLOT_W-1:0] mma_result_slot_r;
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
       sfu_result_held_r <= 1'b0;
       lsu_result_held_r <= 1'b0;
+      mma_result_held_r <= 1'b0;
     end else begin
       sfu_result_held_r <= i_sfu_result_valid && !sfu_result_ready;
       lsu_result_held_r <= i_lsu_result_valid && !lsu_result_ready;
+      mma_result_held_r <= i_mma_result_valid && !mma_result_ready;
     end
     sfu_result_r      <= i_sfu_result;
     lsu_result_r      <= i_lsu_result;
+    mma_result_r      <= i_mma_result;
     sfu_result_data_r <= i_sfu_result_data;
     lsu_result_data_r <= i_lsu_result_data;
+    mma_result_data_r <= i_mma_result_data;
     sfu_result_slot_r <= i_sfu_result_slot;
     lsu_result_slot_r <= i_lsu_result_slot;
+    mma_result_slot_r <= i_mma_result_slot;
   end
 
   // Mark of the tracked write
@@ -591,16 +652,24 @@ module cws_read_order_props
   // Input rules
   var_t  sfu_slot;
   var_t  lsu_slot;
+  var_t  mma_slot;
   vres_t sfu_header;
   vres_t lsu_header;
+  vres_t mma_header;
   logic  alu_marked;
   logic  fma_marked;
   logic  sfu_marked;
   logic  lsu_marked;
+  logic  mma_marked;
 
   always_comb begin
     sfu_slot = sfu_slot_r[i_sfu_result_slot];
     lsu_slot = lsu_slot_r[i_lsu_result_slot];
+    mma_slot = mma_slot_r[i_mma_result_slot];
+    mma_header.warp = mma_slot.warp;
+    mma_header.dst_en = mma_slot.dst_en;
+    mma_header.dst = mma_slot.dst;
+    mma_header.mask = mma_slot.mask;
     sfu_header.warp = sfu_slot.warp;
     sfu_header.dst_en = sfu_slot.dst_en;
     sfu_header.dst = sfu_slot.dst;
@@ -615,10 +684,12 @@ module cws_read_order_props
         is_tracked(fma_result_warp, fma_result_dst, track_warp, track_reg);
     sfu_marked = sfu_slot.mark && is_tracked(sfu_slot.warp, sfu_slot.dst, track_warp, track_reg);
     lsu_marked = lsu_slot.mark && is_tracked(lsu_slot.warp, lsu_slot.dst, track_warp, track_reg);
+    mma_marked = mma_slot.mark && is_tracked(mma_slot.warp, mma_slot.dst, track_warp, track_reg);
   end
 
   always_comb begin
     assume ((track_code != '1) && (track_warp < WARP_W'(2 ** FILL_WARP_W)));
+    assume ((i_uop_unit <= UNIT_LSU) || (i_uop_unit == UNIT_MMA));
 
     // Front end
     if (i_uop_valid && (fill_warp == track_warp) && fill_uop.imm[0]) begin
@@ -638,6 +709,9 @@ module cws_read_order_props
     if (lsu_valid && i_lsu_ready) begin
       assume (lsu_room);
     end
+    if (mma_valid && i_mma_ready) begin
+      assume (mma_room);
+    end
     if (i_sfu_result_valid) begin
       assume (sfu_slot.valid && (i_sfu_result == sfu_header));
       assume (carries_mark(i_sfu_result_data, sfu_marked));
@@ -646,6 +720,10 @@ module cws_read_order_props
       assume (lsu_slot.valid && (i_lsu_result == lsu_header));
       assume (carries_mark(i_lsu_result_data, lsu_marked));
     end
+    if (i_mma_result_valid) begin
+      assume (mma_slot.valid && (i_mma_result == mma_header));
+      assume (carries_mark(i_mma_result_data, mma_marked));
+    end
     if (sfu_result_held_r) begin
       assume (i_sfu_result_valid && (i_sfu_result_slot == sfu_result_slot_r));
       assume ((i_sfu_result == sfu_result_r) && (i_sfu_result_data == sfu_result_data_r));
@@ -653,6 +731,10 @@ module cws_read_order_props
     if (lsu_result_held_r) begin
       assume (i_lsu_result_valid && (i_lsu_result_slot == lsu_result_slot_r));
       assume ((i_lsu_result == lsu_result_r) && (i_lsu_result_data == lsu_result_data_r));
+    end
+    if (mma_result_held_r) begin
+      assume (i_mma_result_valid && (i_mma_result_slot == mma_result_slot_r));
+      assume ((i_mma_result == mma_result_r) && (i_mma_result_data == mma_result_data_r));
     end
   end
 
@@ -746,15 +828,17 @@ module cws_read_order_props
   operands_t [     NUM_PORTS-1:0] port_operands;
 
   assign picked_expect = coll_expect_r[dispatch_coll];
-  assign port_valid    = {lsu_valid, sfu_valid, fma_valid, alu_valid};
-  assign port_operands = {lsu_operands, sfu_operands, fma_operands, alu_operands};
+  assign port_valid    = {mma_valid, lsu_valid, sfu_valid, fma_valid, alu_valid};
+  assign port_operands = {mma_operands, lsu_operands, sfu_operands, fma_operands, alu_operands};
 
+  // Ports are numbered by unit, with the MMA after the LSU
   always_comb begin
     logic [2:0] unit;
     unit = coll_uop[dispatch_coll].entry.unit;
-    for (int p = 0; p < NUM_PORTS; p++) begin
+    for (int p = 0; p < PORT_MMA; p++) begin
       pick_port[p] = dispatch_valid && (unit == 3'(p));
     end
+    pick_port[PORT_MMA] = dispatch_valid && (unit == UNIT_MMA);
   end
 
   always_ff @(posedge i_clk) begin
@@ -838,7 +922,8 @@ module cws_read_order_props
   endfunction
 
   function automatic logic entry_placed(input logic [WARP_W-1:0] warp, input ibuf_entry_t entry);
-    entry_placed = operand_placed(warp, entry.dst) && (entry.unit <= 3'(UNIT_LSU));
+    entry_placed = operand_placed(warp, entry.dst) &&
+        ((entry.unit <= 3'(UNIT_LSU)) || (entry.unit == UNIT_MMA));
     for (int k = 0; k < NUM_SRCS; k++) begin
       entry_placed = entry_placed && operand_placed(warp, entry.src[k]);
     end
@@ -1143,7 +1228,13 @@ module cws_read_order_props
     if (lsu_valid && lsu.dst_en && (lsu.dst >= REG_W'(ALLOC_STEP))) begin
       placed_ok = 1'b0;
     end
+    if (mma_valid && mma.dst_en && (mma.dst >= REG_W'(ALLOC_STEP))) begin
+      placed_ok = 1'b0;
+    end
     for (int s = 0; s < VAR_SLOTS; s++) begin
+      if (mma_slot_r[s].valid && mma_slot_r[s].dst_en && (mma_slot_r[s].dst >= REG_W'(ALLOC_STEP))) begin
+        placed_ok = 1'b0;
+      end
       if (sfu_slot_r[s].valid && sfu_slot_r[s].dst_en && (sfu_slot_r[s].dst >= REG_W'(ALLOC_STEP))) begin
         placed_ok = 1'b0;
       end
@@ -1239,7 +1330,17 @@ module cws_read_order_props
       places = places + 1'b1;
       same   = same && (lsu.imm[0] == flight_mark_r) && (lsu.mask == flight_mask_r);
     end
+    if (mma_valid && mma.dst_en && is_tracked(mma.warp, mma.dst, track_warp, track_reg)) begin
+      places = places + 1'b1;
+      same   = same && (mma.imm[0] == flight_mark_r) && (mma.mask == flight_mask_r);
+    end
     for (int s = 0; s < VAR_SLOTS; s++) begin
+      if (mma_slot_r[s].valid && mma_slot_r[s].dst_en && is_tracked(
+              mma_slot_r[s].warp, mma_slot_r[s].dst, track_warp, track_reg
+          )) begin
+        places = places + 1'b1;
+        same   = same && (mma_slot_r[s].mark == flight_mark_r) && (mma_slot_r[s].mask == flight_mask_r);
+      end
       if (sfu_slot_r[s].valid && sfu_slot_r[s].dst_en && is_tracked(
               sfu_slot_r[s].warp, sfu_slot_r[s].dst, track_warp, track_reg
           )) begin
@@ -1482,8 +1583,15 @@ module cws_read_order_props
   end
 
   // Variable-result queue
+  // The readies give the three ports distinct turns only while the priority
+  // pointer is one-hot, which keeps the pushes within the free entries.
+  logic [2:0] vq_prio;
+
+  assign vq_prio = u_writeback.prio_r;
+
   always_comb begin
-    queue_ok = (vq_count <= (VQ_PTR_W + 1)'(VQ_DEPTH)) && (vq_tail == vq_head + VQ_PTR_W'(vq_count));
+    queue_ok = (vq_count <= (VQ_PTR_W + 1)'(VQ_DEPTH)) && (vq_tail == vq_head + VQ_PTR_W'(vq_count))
+        && (vq_prio != '0) && ((vq_prio & (vq_prio - 3'd1)) == '0);
   end
 
   // Checks and induction parts

@@ -1,5 +1,6 @@
-// Scheduler proof: round-robin issue bound for a warp that stays ready, and
-// the SFU and LSU outstanding limit at issue
+// Scheduler proof: round-robin issue bound for a warp that stays ready, the
+// SFU, LSU and MMA outstanding limits at issue, and the counts behind the
+// collector caps
 
 module cws_scheduler_props
   import cws_pkg::*;
@@ -24,7 +25,11 @@ module cws_scheduler_props
     input logic                                            i_sfu_done_valid,
     input logic        [        WARP_W-1:0]                i_sfu_done_warp,
     input logic                                            i_lsu_done_valid,
-    input logic        [        WARP_W-1:0]                i_lsu_done_warp
+    input logic        [        WARP_W-1:0]                i_lsu_done_warp,
+    input logic                                            i_mma_done_valid,
+    input logic        [        WARP_W-1:0]                i_mma_done_warp,
+    input logic                                            i_dispatch_valid,
+    input logic        [               2:0]                i_dispatch_unit
 );
 
   localparam int COUNT_W = $clog2(NUM_WARPS + 1);
@@ -61,6 +66,10 @@ module cws_scheduler_props
       .i_sfu_done_warp   (i_sfu_done_warp),
       .i_lsu_done_valid  (i_lsu_done_valid),
       .i_lsu_done_warp   (i_lsu_done_warp),
+      .i_mma_done_valid  (i_mma_done_valid),
+      .i_mma_done_warp   (i_mma_done_warp),
+      .i_dispatch_valid  (i_dispatch_valid),
+      .i_dispatch_unit   (i_dispatch_unit),
       .o_issue_valid     (issue_valid),
       .o_issue_coll      (issue_coll),
       .o_issue           (issue),
@@ -84,35 +93,62 @@ module cws_scheduler_props
     assume (i_policy == POLICY_LRR);
   end
 
-  // SFU and LSU micro-ops per warp from issue until their results leave the
-  // writeback queue, as the scheduler counts them. A result comes only for a
-  // micro-op that issued, and a warp is launched only with none outstanding.
-  // The scheduler's own counts are read here, because a second copy would
-  // leave the solver to find that the two agree.
+  // SFU, LSU and MMA micro-ops per warp from issue until their results
+  // leave the writeback queue, as the scheduler counts them. A result comes
+  // only for a micro-op that issued, and a warp is launched only with none
+  // outstanding. The scheduler's own counts are read here, because a second
+  // copy would leave the solver to find that the two agree.
   logic [NUM_WARPS-1:0][VAR_OUT_W-1:0] sfu_count_r;
   logic [NUM_WARPS-1:0][VAR_OUT_W-1:0] lsu_count_r;
+  logic [NUM_WARPS-1:0][VAR_OUT_W-1:0] mma_count_r;
   logic [NUM_WARPS-1:0]                sfu_done;
   logic [NUM_WARPS-1:0]                lsu_done;
+  logic [NUM_WARPS-1:0]                mma_done;
   logic [NUM_WARPS-1:0]                held;
+  logic [NUM_WARPS-1:0]                capped;
 
   always_comb begin
     for (int w = 0; w < NUM_WARPS; w++) begin
       sfu_done[w] = i_sfu_done_valid && (i_sfu_done_warp == WARP_W'(w));
       lsu_done[w] = i_lsu_done_valid && (i_lsu_done_warp == WARP_W'(w));
+      mma_done[w] = i_mma_done_valid && (i_mma_done_warp == WARP_W'(w));
       held[w] = ((i_head[w].unit == UNIT_SFU) && (sfu_count_r[w] == VAR_OUT_W'(VAR_OUT_LIMIT)))
-          || ((i_head[w].unit == UNIT_LSU) && (lsu_count_r[w] == VAR_OUT_W'(VAR_OUT_LIMIT)));
+          || ((i_head[w].unit == UNIT_LSU) && (lsu_count_r[w] == VAR_OUT_W'(VAR_OUT_LIMIT)))
+          || ((i_head[w].unit == UNIT_MMA) && (mma_count_r[w] == VAR_OUT_W'(VAR_OUT_LIMIT)));
       if (!init_r) begin
         assume (!sfu_done[w] || (sfu_count_r[w] != '0));
         assume (!lsu_done[w] || (lsu_count_r[w] != '0));
+        assume (!mma_done[w] || (mma_count_r[w] != '0));
         assume (!(i_launch_valid && (i_launch_warp == WARP_W'(w)))
-            || ((sfu_count_r[w] == '0) && (lsu_count_r[w] == '0)));
+            || ((sfu_count_r[w] == '0) && (lsu_count_r[w] == '0) && (mma_count_r[w] == '0)));
       end
+    end
+  end
+
+  // Collectors held per unit, as the scheduler counts them. Dispatch takes a
+  // micro-op of a unit only from a collector that holds one, and never in
+  // the cycle of reset.
+  logic [                         2:0][$clog2(NUM_COLLECTORS+1)-1:0] held_r;
+  logic [$clog2(NUM_COLLECTORS+1)-1:0]                               var_held_r;
+
+  assign held_r     = u_scheduler.held_r;
+  assign var_held_r = u_scheduler.var_held_r;
+  assign capped     = u_scheduler.head_capped;
+
+  always_comb begin
+    if (!init_r && i_dispatch_valid) begin
+      assume (((i_dispatch_unit == UNIT_SFU) && (held_r[0] != '0))
+          || ((i_dispatch_unit == UNIT_LSU) && (held_r[1] != '0))
+          || ((i_dispatch_unit == UNIT_MMA) && (held_r[2] != '0))
+          || (i_dispatch_unit == UNIT_ALU) || (i_dispatch_unit == UNIT_FMA)
+          || (i_dispatch_unit == UNIT_CTRL));
     end
   end
 
   // Per-warp tracking
   // A warp is ready when it may issue and its head is valid, unblocked, not
-  // held at its unit's limit and free of faults. From the first ready cycle
+  // held at its unit's limit, over no collector cap and free of faults. From
+  // the first ready cycle
   // until it issues, the warp is kept ready, and we count the issue cycles
   // of the other warps.
   logic [NUM_WARPS-1:0] ready;
@@ -121,13 +157,14 @@ module cws_scheduler_props
   always_comb begin
     for (int w = 0; w < NUM_WARPS; w++) begin
       ready[w] = i_can_issue[w] && i_head_valid[w] && !i_head_blocked[w] && !held[w]
-          && (i_head[w].fault == FAULT_NONE);
+          && !capped[w] && (i_head[w].fault == FAULT_NONE);
       issued[w] = issue_valid && (issue.warp == WARP_W'(w));
     end
   end
 
   assign sfu_count_r = u_scheduler.sfu_count_r;
   assign lsu_count_r = u_scheduler.lsu_count_r;
+  assign mma_count_r = u_scheduler.mma_count_r;
 
   // The buffer keeps a valid head until the warp issues it, and the entry
   // behind an issued head becomes the next head. A flush only empties it.
@@ -209,6 +246,27 @@ module cws_scheduler_props
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         !(issued[w] && (issue.entry.unit == UNIT_LSU))
         || (lsu_count_r[w] != VAR_OUT_W'(VAR_OUT_LIMIT)));
+
+    p_mma_limit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !(issued[w] && (issue.entry.unit == UNIT_MMA))
+        || (mma_count_r[w] != VAR_OUT_W'(VAR_OUT_LIMIT)));
   end
+
+  // Cap counts: no issue takes a unit past its cap or the variable-latency
+  // micro-ops past theirs
+  p_unit_cap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (held_r[0] <= $bits(
+      held_r[0]
+  )'(UNIT_COLL_CAP)) && (held_r[1] <= $bits(
+      held_r[1]
+  )'(UNIT_COLL_CAP)) && (held_r[2] <= $bits(
+      held_r[2]
+  )'(UNIT_COLL_CAP)));
+
+  p_var_cap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) var_held_r <= $bits(
+      var_held_r
+  )'(VAR_COLL_CAP));
 
 endmodule

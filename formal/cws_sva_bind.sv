@@ -18,6 +18,9 @@ module cws_writeback_sva
     input logic                              i_lsu_result_valid,
     input logic                              o_lsu_result_ready,
     input vres_t                             i_lsu_result,
+    input logic                              i_mma_result_valid,
+    input logic                              o_mma_result_ready,
+    input vres_t                             i_mma_result,
     input logic         [NUM_BANKS-1:0][2:0] i_bank_used,
     input logic         [NUM_BANKS-1:0][2:0] i_booked,
     input bank_write_t  [NUM_BANKS-1:0]      o_bank_write,
@@ -52,10 +55,17 @@ module cws_writeback_sva
   logic   [  REF_PTR_W:0] ref_count_r;
   logic                   sfu_take;
   logic                   lsu_take;
+  logic                   mma_take;
+  logic   [REF_PTR_W-1:0] lsu_slot;
+  logic   [REF_PTR_W-1:0] mma_slot;
   token_t                 ref_head;
 
+  // Results taken in one cycle are queued SFU, LSU, MMA
   assign sfu_take = i_sfu_result_valid && o_sfu_result_ready && i_sfu_result.dst_en;
   assign lsu_take = i_lsu_result_valid && o_lsu_result_ready && i_lsu_result.dst_en;
+  assign mma_take = i_mma_result_valid && o_mma_result_ready && i_mma_result.dst_en;
+  assign lsu_slot = ref_tail_r + REF_PTR_W'(sfu_take);
+  assign mma_slot = lsu_slot + REF_PTR_W'(lsu_take);
   assign ref_head = ref_r[ref_head_r];
 
   always_ff @(posedge i_clk) begin
@@ -68,16 +78,15 @@ module cws_writeback_sva
         ref_r[ref_tail_r] <= '{i_sfu_result.warp, i_sfu_result.dst, i_sfu_result.mask};
       end
       if (lsu_take) begin
-        ref_r[ref_tail_r+REF_PTR_W'(sfu_take)] <= '{
-            i_lsu_result.warp,
-            i_lsu_result.dst,
-            i_lsu_result.mask
-        };
+        ref_r[lsu_slot] <= '{i_lsu_result.warp, i_lsu_result.dst, i_lsu_result.mask};
       end
-      ref_tail_r <= ref_tail_r + REF_PTR_W'(sfu_take) + REF_PTR_W'(lsu_take);
+      if (mma_take) begin
+        ref_r[mma_slot] <= '{i_mma_result.warp, i_mma_result.dst, i_mma_result.mask};
+      end
+      ref_tail_r <= mma_slot + REF_PTR_W'(mma_take);
       ref_head_r <= ref_head_r + REF_PTR_W'(o_var_write_valid);
       ref_count_r <= ref_count_r + (REF_PTR_W + 1)'(sfu_take) + (REF_PTR_W + 1)'(lsu_take)
-          - (REF_PTR_W + 1)'(o_var_write_valid);
+          + (REF_PTR_W + 1)'(mma_take) - (REF_PTR_W + 1)'(o_var_write_valid);
     end
   end
 
@@ -162,6 +171,9 @@ module cws_scheduler_sva
     input logic        [        WARP_W-1:0] i_sfu_done_warp,
     input logic                             i_lsu_done_valid,
     input logic        [        WARP_W-1:0] i_lsu_done_warp,
+    input logic                             i_mma_done_valid,
+    input logic        [        WARP_W-1:0] i_mma_done_warp,
+    input logic        [     NUM_WARPS-1:0] head_capped,
     input logic                             o_issue_valid,
     input logic        [        WARP_W-1:0] o_issue_warp,
     input logic        [               2:0] o_issue_unit
@@ -174,29 +186,37 @@ module cws_scheduler_sva
   logic [NUM_WARPS-1:0]                held;
   logic [NUM_WARPS-1:0][VAR_OUT_W-1:0] sfu_count_r;
   logic [NUM_WARPS-1:0][VAR_OUT_W-1:0] lsu_count_r;
+  logic [NUM_WARPS-1:0][VAR_OUT_W-1:0] mma_count_r;
 
-  // A head at its unit's outstanding limit is held, so it is not ready
+  // A head at its unit's outstanding limit is held, so it is not ready. A
+  // head over a collector cap is not ready either, and the scheduler's own
+  // cap flag is read for it.
   always_comb begin
     for (int w = 0; w < NUM_WARPS; w++) begin
       held[w] = ((i_head[w].unit == UNIT_SFU) && (sfu_count_r[w] == VAR_OUT_W'(VAR_OUT_LIMIT)))
-          || ((i_head[w].unit == UNIT_LSU) && (lsu_count_r[w] == VAR_OUT_W'(VAR_OUT_LIMIT)));
+          || ((i_head[w].unit == UNIT_LSU) && (lsu_count_r[w] == VAR_OUT_W'(VAR_OUT_LIMIT)))
+          || ((i_head[w].unit == UNIT_MMA) && (mma_count_r[w] == VAR_OUT_W'(VAR_OUT_LIMIT)));
       ready[w] = i_can_issue[w] && i_head_valid[w] && !i_head_blocked[w] && !held[w]
-          && (i_head[w].fault == FAULT_NONE) && (i_policy == POLICY_LRR);
+          && !head_capped[w] && (i_head[w].fault == FAULT_NONE) && (i_policy == POLICY_LRR);
       issued[w] = o_issue_valid && (o_issue_warp == WARP_W'(w));
     end
   end
 
-  // SFU and LSU micro-ops from issue until their results leave the queue
+  // SFU, LSU and MMA micro-ops from issue until their results leave the
+  // queue
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sfu_count_r <= '0;
       lsu_count_r <= '0;
+      mma_count_r <= '0;
     end else begin
       for (int w = 0; w < NUM_WARPS; w++) begin
         sfu_count_r[w] <= sfu_count_r[w] + VAR_OUT_W'(issued[w] && (o_issue_unit == UNIT_SFU))
             - VAR_OUT_W'(i_sfu_done_valid && (i_sfu_done_warp == WARP_W'(w)));
         lsu_count_r[w] <= lsu_count_r[w] + VAR_OUT_W'(issued[w] && (o_issue_unit == UNIT_LSU))
             - VAR_OUT_W'(i_lsu_done_valid && (i_lsu_done_warp == WARP_W'(w)));
+        mma_count_r[w] <= mma_count_r[w] + VAR_OUT_W'(issued[w] && (o_issue_unit == UNIT_MMA))
+            - VAR_OUT_W'(i_mma_done_valid && (i_mma_done_warp == WARP_W'(w)));
       end
     end
   end
@@ -236,7 +256,7 @@ module cws_scheduler_sva
 
     s_held_no_issue :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) issued[w] |-> !held[w])
-    else $error("cws_scheduler_sva: warp %0d issued past its SFU or LSU limit", w);
+    else $error("cws_scheduler_sva: warp %0d issued past its SFU, LSU or MMA limit", w);
   end
 
 endmodule
@@ -709,6 +729,9 @@ module cws_read_order_sva
     input logic                           o_lsu_valid,
     input logic                           i_lsu_ready,
     input operands_t                      o_lsu_operands,
+    input logic                           o_mma_valid,
+    input logic                           i_mma_ready,
+    input operands_t                      o_mma_operands,
     input logic                           i_alu_result_valid,
     input logic      [        WARP_W-1:0] i_alu_result_warp,
     input logic      [         REG_W-1:0] i_alu_result_dst,
@@ -724,21 +747,33 @@ module cws_read_order_sva
     input logic                           i_lsu_result_valid,
     input logic                           o_lsu_result_ready,
     input vres_t                          i_lsu_result,
-    input row_data_t                      i_lsu_result_data
+    input row_data_t                      i_lsu_result_data,
+    input logic                           i_mma_result_valid,
+    input logic                           o_mma_result_ready,
+    input vres_t                          i_mma_result,
+    input row_data_t                      i_mma_result_data
 );
 
   localparam int NUM_REGS = 256;
   localparam int ID_W = 32;
-  localparam int NUM_PORTS = 4;
-  localparam int NUM_RESULTS = 4;
+  localparam int NUM_PORTS = 5;
+  localparam int NUM_RESULTS = 5;
+  localparam int PORT_MMA = 4;
+
+  // Port index of a unit: the unit number, with the MMA after the LSU
+  function automatic int port_of(input logic [2:0] unit);
+    return (unit == UNIT_MMA) ? PORT_MMA : int'(unit);
+  endfunction
 
   typedef logic [ID_W-1:0] id_t;
 
   // Expected operands of one micro-op
   // A lane is checked when its register was written since launch. Its value
   // is taken at issue when the latest write has returned, and otherwise when
-  // that write's result arrives.
+  // that write's result arrives. A source that is not read must arrive as
+  // zeros in every lane.
   typedef struct packed {
+    logic [NUM_SRCS-1:0]                            zero;
     logic [NUM_SRCS-1:0][NUM_LANES-1:0]             check;
     logic [NUM_SRCS-1:0][NUM_LANES-1:0]             waiting;
     id_t [NUM_SRCS-1:0][NUM_LANES-1:0]              writer;
@@ -763,6 +798,7 @@ module cws_read_order_sva
   expect_t   [     NUM_PORTS-1:0]                port_expect_r;
   logic                                          sfu_wait_r;
   logic                                          lsu_wait_r;
+  logic                                          mma_wait_r;
 
   // Returned results
   logic      [   NUM_RESULTS-1:0]                result_valid;
@@ -792,6 +828,11 @@ module cws_read_order_sva
     result_dst[3]   = i_lsu_result.dst;
     result_mask[3]  = i_lsu_result.mask;
     result_data[3]  = i_lsu_result_data;
+    result_valid[4] = i_mma_result_valid && o_mma_result_ready && i_mma_result.dst_en;
+    result_warp[4]  = i_mma_result.warp;
+    result_dst[4]   = i_mma_result.dst;
+    result_mask[4]  = i_mma_result.mask;
+    result_data[4]  = i_mma_result_data;
   end
 
   // Expected operands at issue
@@ -800,6 +841,7 @@ module cws_read_order_sva
   always_comb begin
     issue_expect = '0;
     for (int k = 0; k < NUM_SRCS; k++) begin
+      issue_expect.zero[k] = !issue.entry.src[k].read;
       for (int l = 0; l < NUM_LANES; l++) begin
         if (issue.entry.src[k].read && written_r[issue.warp][issue.entry.src[k].reg_num][l]) begin
           issue_expect.check[k][l]   = 1'b1;
@@ -853,9 +895,11 @@ module cws_read_order_sva
       next_id_r <= '0;
       for (int c = 0; c < NUM_COLLECTORS; c++) begin
         coll_expect_r[c].check <= '0;
+        coll_expect_r[c].zero  <= '0;
       end
       for (int p = 0; p < NUM_PORTS; p++) begin
         port_expect_r[p].check <= '0;
+        port_expect_r[p].zero  <= '0;
       end
       for (int w = 0; w < NUM_WARPS; w++) begin
         for (int r = 0; r < NUM_REGS; r++) begin
@@ -918,9 +962,9 @@ module cws_read_order_sva
       end
 
       // Dispatch
-      if (dispatch_valid && (pick_unit < 3'(NUM_PORTS))) begin
-        port_expect_r[pick_unit] <= resolve(coll_expect_r[dispatch_coll], result_valid,
-                                            result_writer, result_mask, result_data);
+      if (dispatch_valid && (pick_unit != UNIT_CTRL)) begin
+        port_expect_r[port_of(pick_unit)] <= resolve(coll_expect_r[dispatch_coll], result_valid,
+                                                     result_writer, result_mask, result_data);
       end
       if (pick_writes) begin
         out_r[pick_warp][pick_dst]      <= 1'b1;
@@ -940,22 +984,33 @@ module cws_read_order_sva
     if (!i_rst_n) begin
       sfu_wait_r <= 1'b0;
       lsu_wait_r <= 1'b0;
+      mma_wait_r <= 1'b0;
     end else begin
       sfu_wait_r <= o_sfu_valid && !i_sfu_ready;
       lsu_wait_r <= o_lsu_valid && !i_lsu_ready;
+      mma_wait_r <= o_mma_valid && !i_mma_ready;
     end
   end
 
   assign port_new = {
-    o_lsu_valid && !lsu_wait_r, o_sfu_valid && !sfu_wait_r, o_fma_valid, o_alu_valid
+    o_mma_valid && !mma_wait_r,
+    o_lsu_valid && !lsu_wait_r,
+    o_sfu_valid && !sfu_wait_r,
+    o_fma_valid,
+    o_alu_valid
   };
-  assign port_operands = {o_lsu_operands, o_sfu_operands, o_fma_operands, o_alu_operands};
+  assign port_operands = {
+    o_mma_operands, o_lsu_operands, o_sfu_operands, o_fma_operands, o_alu_operands
+  };
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       port_order_ok[p] = 1'b1;
       port_returned[p] = 1'b1;
       for (int k = 0; k < NUM_SRCS; k++) begin
+        if (port_expect_r[p].zero[k] && (port_operands[p][k] != '0)) begin
+          port_order_ok[p] = 1'b0;
+        end
         for (int l = 0; l < NUM_LANES; l++) begin
           if (port_expect_r[p].check[k][l]) begin
             if (port_expect_r[p].waiting[k][l]) begin

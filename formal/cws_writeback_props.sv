@@ -13,6 +13,7 @@ module cws_writeback_props
     input logic      [NUM_COLLECTORS-1:0][NUM_COLLECTORS-1:0] i_coll_older,
     input logic                                               i_sfu_ready,
     input logic                                               i_lsu_ready,
+    input logic                                               i_mma_ready,
     input logic                                               i_ctrl_ready,
     input row_data_t                                          i_alu_result_data,
     input row_data_t                                          i_fma_result_data,
@@ -22,6 +23,9 @@ module cws_writeback_props
     input logic                                               i_lsu_result_valid,
     input vres_t                                              i_lsu_result,
     input row_data_t                                          i_lsu_result_data,
+    input logic                                               i_mma_result_valid,
+    input vres_t                                              i_mma_result,
+    input row_data_t                                          i_mma_result_data,
     input logic      [     NUM_WARPS-1:0][       ALLOC_W-1:0] i_alloc_base,
     input logic      [     NUM_BANKS-1:0]                     i_read_valid,
     input logic      [     NUM_BANKS-1:0][         ROW_W-1:0] i_read_row,
@@ -34,6 +38,7 @@ module cws_writeback_props
   // Dispatch outputs
   logic                              dispatch_valid;
   logic         [   COLL_W-1:0]      dispatch_coll;
+  logic         [          2:0]      dispatch_unit;
   logic                              alu_valid;
   disp_t                             alu;
   operands_t                         alu_operands;
@@ -46,6 +51,9 @@ module cws_writeback_props
   logic                              lsu_valid;
   disp_t                             lsu;
   operands_t                         lsu_operands;
+  logic                              mma_valid;
+  disp_t                             mma;
+  operands_t                         mma_operands;
   logic                              ctrl_valid;
   ctrl_req_t                         ctrl;
   booking_t                          booking;
@@ -56,6 +64,7 @@ module cws_writeback_props
   // Writeback outputs
   logic                              sfu_result_ready;
   logic                              lsu_result_ready;
+  logic                              mma_result_ready;
   bank_write_t  [NUM_BANKS-1:0]      bank_write;
   row_data_t                         bank_write_data;
   reg_release_t                      release_reg;
@@ -69,6 +78,8 @@ module cws_writeback_props
   logic         [   WARP_W-1:0]      lsu_done_warp;
   logic                              sfu_done_valid;
   logic         [   WARP_W-1:0]      sfu_done_warp;
+  logic                              mma_done_valid;
+  logic         [   WARP_W-1:0]      mma_done_warp;
   logic         [NUM_WARPS-1:0]      warp_quiet;
 
   // Bank outputs
@@ -94,6 +105,7 @@ module cws_writeback_props
       .i_coll_older        (i_coll_older),
       .o_dispatch_valid    (dispatch_valid),
       .o_dispatch_coll     (dispatch_coll),
+      .o_dispatch_unit     (dispatch_unit),
       .o_alu_valid         (alu_valid),
       .o_alu               (alu),
       .o_alu_operands      (alu_operands),
@@ -108,6 +120,10 @@ module cws_writeback_props
       .i_lsu_ready         (i_lsu_ready),
       .o_lsu               (lsu),
       .o_lsu_operands      (lsu_operands),
+      .o_mma_valid         (mma_valid),
+      .i_mma_ready         (i_mma_ready),
+      .o_mma               (mma),
+      .o_mma_operands      (mma_operands),
       .o_ctrl_valid        (ctrl_valid),
       .i_ctrl_ready        (i_ctrl_ready),
       .o_ctrl              (ctrl),
@@ -124,6 +140,8 @@ module cws_writeback_props
       .i_lsu_done_warp     (lsu_done_warp),
       .i_sfu_done_valid    (sfu_done_valid),
       .i_sfu_done_warp     (sfu_done_warp),
+      .i_mma_done_valid    (mma_done_valid),
+      .i_mma_done_warp     (mma_done_warp),
       .o_retire_valid      (retire_valid),
       .o_retire_warp       (retire_warp)
   );
@@ -148,6 +166,10 @@ module cws_writeback_props
       .o_lsu_result_ready  (lsu_result_ready),
       .i_lsu_result        (i_lsu_result),
       .i_lsu_result_data   (i_lsu_result_data),
+      .i_mma_result_valid  (i_mma_result_valid),
+      .o_mma_result_ready  (mma_result_ready),
+      .i_mma_result        (i_mma_result),
+      .i_mma_result_data   (i_mma_result_data),
       .i_alloc_base        (i_alloc_base),
       .i_bank_used         (bank_used),
       .i_booked            (booked),
@@ -164,6 +186,8 @@ module cws_writeback_props
       .o_lsu_done_warp     (lsu_done_warp),
       .o_sfu_done_valid    (sfu_done_valid),
       .o_sfu_done_warp     (sfu_done_warp),
+      .o_mma_done_valid    (mma_done_valid),
+      .o_mma_done_warp     (mma_done_warp),
       .i_issue_valid       (i_issue_valid),
       .i_issue_warp        (i_issue_warp),
       .i_retire_valid      (retire_valid),
@@ -201,26 +225,31 @@ module cws_writeback_props
   // must drain, and a variable result stays on its port until taken.
   logic  sfu_hold_r;
   logic  lsu_hold_r;
+  logic  mma_hold_r;
   vres_t sfu_result_r;
   vres_t lsu_result_r;
+  vres_t mma_result_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sfu_hold_r <= 1'b0;
       lsu_hold_r <= 1'b0;
+      mma_hold_r <= 1'b0;
     end else begin
       sfu_hold_r <= i_sfu_result_valid && !sfu_result_ready;
       lsu_hold_r <= i_lsu_result_valid && !lsu_result_ready;
+      mma_hold_r <= i_mma_result_valid && !mma_result_ready;
     end
     sfu_result_r <= i_sfu_result;
     lsu_result_r <= i_lsu_result;
+    mma_result_r <= i_mma_result;
   end
 
   always_comb begin
     assume (i_rst_n == !init_r);
     for (int c = 0; c < NUM_COLLECTORS; c++) begin
       if (i_coll_busy[c]) begin
-        assume (i_coll_uop[c].entry.unit <= UNIT_CTRL);
+        assume (i_coll_uop[c].entry.unit <= UNIT_MMA);
       end
       assume (!i_coll_older[c][c]);
       for (int d = 0; d < NUM_COLLECTORS; d++) begin
@@ -244,6 +273,9 @@ module cws_writeback_props
     end
     if (lsu_hold_r) begin
       assume (i_lsu_result_valid && (i_lsu_result == lsu_result_r));
+    end
+    if (mma_hold_r) begin
+      assume (i_mma_result_valid && (i_mma_result == mma_result_r));
     end
   end
 
@@ -296,10 +328,17 @@ module cws_writeback_props
   logic    [  REF_PTR_W:0] ref_count_r;
   logic                    sfu_take;
   logic                    lsu_take;
+  logic                    mma_take;
+  logic    [REF_PTR_W-1:0] lsu_slot;
+  logic    [REF_PTR_W-1:0] mma_slot;
   result_t                 ref_head;
 
+  // Results taken in one cycle are queued SFU, LSU, MMA
   assign sfu_take = i_sfu_result_valid && sfu_result_ready && i_sfu_result.dst_en;
   assign lsu_take = i_lsu_result_valid && lsu_result_ready && i_lsu_result.dst_en;
+  assign mma_take = i_mma_result_valid && mma_result_ready && i_mma_result.dst_en;
+  assign lsu_slot = ref_tail_r + REF_PTR_W'(sfu_take);
+  assign mma_slot = lsu_slot + REF_PTR_W'(lsu_take);
   assign ref_head = ref_r[ref_head_r];
 
   always_ff @(posedge i_clk) begin
@@ -312,17 +351,15 @@ module cws_writeback_props
         ref_r[ref_tail_r] <= '{1'b1, i_sfu_result.warp, i_sfu_result.dst, i_sfu_result.mask};
       end
       if (lsu_take) begin
-        ref_r[ref_tail_r+REF_PTR_W'(sfu_take)] <= '{
-            1'b1,
-            i_lsu_result.warp,
-            i_lsu_result.dst,
-            i_lsu_result.mask
-        };
+        ref_r[lsu_slot] <= '{1'b1, i_lsu_result.warp, i_lsu_result.dst, i_lsu_result.mask};
       end
-      ref_tail_r <= ref_tail_r + REF_PTR_W'(sfu_take) + REF_PTR_W'(lsu_take);
+      if (mma_take) begin
+        ref_r[mma_slot] <= '{1'b1, i_mma_result.warp, i_mma_result.dst, i_mma_result.mask};
+      end
+      ref_tail_r <= mma_slot + REF_PTR_W'(mma_take);
       ref_head_r <= ref_head_r + REF_PTR_W'(var_write_valid);
       ref_count_r <= ref_count_r + (REF_PTR_W + 1)'(sfu_take) + (REF_PTR_W + 1)'(lsu_take)
-          - (REF_PTR_W + 1)'(var_write_valid);
+          + (REF_PTR_W + 1)'(mma_take) - (REF_PTR_W + 1)'(var_write_valid);
     end
   end
 

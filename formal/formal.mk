@@ -12,6 +12,8 @@ FORMAL_JOBS ?= $(shell nproc)
 # Proofs as file or file.task
 FORMAL_PROOFS := \
   scheduler \
+  caps \
+  result_queue \
   div_stack.warp0 \
   div_stack.warp1 \
   div_stack.warp2 \

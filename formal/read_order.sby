@@ -26,7 +26,7 @@ trace: mode bmc
 trace: depth 13
 trace: skip 10
 cover: mode cover
-cover: depth 22
+cover: depth 24
 timeout 900
 
 [engines]

@@ -3,10 +3,11 @@
 // Accesses complete in their access phase with no wait states. The address
 // is decoded from the bus in that cycle, so a transfer whose setup phase
 // fell in the last reset cycle still completes. We also keep the first
-// fault and launch error and the cycle, issue and stall counters here.
-// COUNTER_W sets the width of the fault, cycle, issue and stall counters,
-// which read zero-extended. The block keeps the package width, and a unit
-// testbench can narrow it to reach the wrap and the saturation quickly.
+// fault and launch error and the cycle, issue, read and stall counters
+// here. COUNTER_W sets the width of the fault, cycle, issue, read and stall
+// counters, which read zero-extended. The block keeps the package width, and
+// a unit testbench can narrow it to reach the wrap and the saturation
+// quickly.
 
 module cws_apb_regs
   import cws_pkg::*;
@@ -42,9 +43,12 @@ module cws_apb_regs
     input  logic    [      PC_W-1:0]      i_fault_pc,
     input  logic    [           3:0]      i_fault_cause,
     input  logic                          i_issue_valid,
+    input  logic    [ NUM_BANKS-1:0]      i_read_valid,
     input  logic                          i_stall_valid,
     input  logic    [           2:0]      i_stall_cause
 );
+
+  localparam int READS_W = $clog2(NUM_BANKS + 1);
 
   // Register fields
   localparam int CONFIG_WARPS_LSB = 0;
@@ -117,6 +121,10 @@ module cws_apb_regs
   logic [NUM_STALL_CAUSES-1:0][COUNTER_W-1:0] stall_count_r;
   logic [NUM_STALL_CAUSES-1:0]                stall_charge_r;
   logic [NUM_STALL_CAUSES-1:0][COUNTER_W-1:0] stall_value;
+  logic [       COUNTER_W-1:0]                read_count_r;
+  logic [         READS_W-1:0]                read_charge_r;
+  logic [         READS_W-1:0]                read_sum;
+  logic [       COUNTER_W-1:0]                read_value;
 
   // Read values
   logic [      APB_DATA_W-1:0]                config_value;
@@ -238,6 +246,10 @@ module cws_apb_regs
       ADDR_ISSUE_COUNT: begin
         read_only = 1'b1;
         read_data = APB_DATA_W'(issue_count_r);
+      end
+      ADDR_READ_COUNT: begin
+        read_only = 1'b1;
+        read_data = APB_DATA_W'(read_value);
       end
       default: begin
         mapped = 1'b0;
@@ -394,6 +406,16 @@ module cws_apb_regs
     end
   end
 
+  // Bank reads in this cycle, added one cycle later as the stall charge is
+  always_comb begin
+    read_sum = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      read_sum = read_sum + READS_W'(i_read_valid[b]);
+    end
+  end
+
+  assign read_value = read_count_r + COUNTER_W'(read_charge_r);
+
   // Performance counters
   // Every cycle goes to the issue counter or to one stall counter. The
   // stall cause settles late in the cycle, behind the issue pick, so it is
@@ -401,12 +423,16 @@ module cws_apb_regs
   // still pending, which keeps every value exact, and a clear drops it.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || counter_clear) begin
-      cycle_count_r <= '0;
-      issue_count_r <= '0;
-      stall_count_r <= '0;
+      cycle_count_r  <= '0;
+      issue_count_r  <= '0;
+      stall_count_r  <= '0;
       stall_charge_r <= '0;
+      read_count_r   <= '0;
+      read_charge_r  <= '0;
     end else begin
       cycle_count_r <= cycle_count_r + 1'b1;
+      read_charge_r <= read_sum;
+      read_count_r  <= read_value;
       if (i_issue_valid) begin
         issue_count_r <= issue_count_r + 1'b1;
       end

@@ -6,9 +6,10 @@
 // destination book their writeback slot and a write-buffer credit in the
 // destination bank here. LSU and control micro-ops also wait for the older
 // micro-ops of their warp, which keeps one warp's memory order across the
-// out-of-order dispatch. SFU and LSU micro-ops are counted per warp until
-// their results leave the writeback queue, and a warp at the limit would hold
-// its next one in the collector, which the issue-side limit already prevents.
+// out-of-order dispatch. SFU, LSU and MMA micro-ops are counted per warp
+// until their results leave the writeback queue, and a warp at the limit
+// would hold its next one in the collector, which the issue-side limit
+// already prevents.
 
 module cws_dispatch
   import cws_pkg::*;
@@ -24,6 +25,7 @@ module cws_dispatch
     input  logic      [NUM_COLLECTORS-1:0][NUM_COLLECTORS-1:0] i_coll_older,
     output logic                                               o_dispatch_valid,
     output logic      [        COLL_W-1:0]                     o_dispatch_coll,
+    output logic      [               2:0]                     o_dispatch_unit,
     output logic                                               o_alu_valid,
     output disp_t                                              o_alu,
     output operands_t                                          o_alu_operands,
@@ -38,6 +40,10 @@ module cws_dispatch
     input  logic                                               i_lsu_ready,
     output disp_t                                              o_lsu,
     output operands_t                                          o_lsu_operands,
+    output logic                                               o_mma_valid,
+    input  logic                                               i_mma_ready,
+    output disp_t                                              o_mma,
+    output operands_t                                          o_mma_operands,
     output logic                                               o_ctrl_valid,
     input  logic                                               i_ctrl_ready,
     output ctrl_req_t                                          o_ctrl,
@@ -57,6 +63,8 @@ module cws_dispatch
     input  logic      [        WARP_W-1:0]                     i_lsu_done_warp,
     input  logic                                               i_sfu_done_valid,
     input  logic      [        WARP_W-1:0]                     i_sfu_done_warp,
+    input  logic                                               i_mma_done_valid,
+    input  logic      [        WARP_W-1:0]                     i_mma_done_warp,
     output logic                                               o_retire_valid,
     output logic      [        WARP_W-1:0]                     o_retire_warp
 );
@@ -70,7 +78,7 @@ module cws_dispatch
   localparam int RES_DEPTH = FMA_LATENCY + 2;
   localparam int CREDIT_W = 4;
 
-  // Outstanding SFU and LSU micro-ops per warp
+  // Outstanding SFU, LSU and MMA micro-ops per warp
   // The scheduler holds a warp at the same limit counted from issue, so this
   // hold never takes effect. It stays as a second guard, because the
   // scoreboard does not hold micro-ops without a destination and the
@@ -97,6 +105,9 @@ module cws_dispatch
   logic                                          lsu_valid_r;
   disp_t                                         lsu_r;
   operands_t                                     lsu_operands_r;
+  logic                                          mma_valid_r;
+  disp_t                                         mma_r;
+  operands_t                                     mma_operands_r;
   logic                                          ctrl_valid_r;
   ctrl_req_t                                     ctrl_r;
   logic                                          retire_valid_r;
@@ -111,16 +122,20 @@ module cws_dispatch
   logic      [     NUM_WARPS-1:0][VAR_OUT_W-1:0] sfu_out_nxt;
   logic      [     NUM_WARPS-1:0][VAR_OUT_W-1:0] lsu_out_r;
   logic      [     NUM_WARPS-1:0][VAR_OUT_W-1:0] lsu_out_nxt;
+  logic      [     NUM_WARPS-1:0][VAR_OUT_W-1:0] mma_out_r;
+  logic      [     NUM_WARPS-1:0][VAR_OUT_W-1:0] mma_out_nxt;
 
-  // Per-bank credit and per-warp SFU and LSU state
+  // Per-bank credit and per-warp SFU, LSU and MMA state
   logic      [     NUM_BANKS-1:0]                credit_ok;
   logic      [     NUM_WARPS-1:0]                sfu_full;
   logic      [     NUM_WARPS-1:0]                lsu_none;
   logic      [     NUM_WARPS-1:0]                lsu_full;
+  logic      [     NUM_WARPS-1:0]                mma_full;
   logic                                          alu_slot_free;
   logic                                          fma_slot_free;
   logic                                          sfu_free;
   logic                                          lsu_free;
+  logic                                          mma_free;
   logic                                          ctrl_free;
 
   // Per-collector decode
@@ -128,6 +143,7 @@ module cws_dispatch
   logic      [NUM_COLLECTORS-1:0]                is_fma;
   logic      [NUM_COLLECTORS-1:0]                is_sfu;
   logic      [NUM_COLLECTORS-1:0]                is_lsu;
+  logic      [NUM_COLLECTORS-1:0]                is_mma;
   logic      [NUM_COLLECTORS-1:0]                is_ctrl;
   logic      [NUM_COLLECTORS-1:0]                has_dst;
   logic      [NUM_COLLECTORS-1:0]                older_lsu;
@@ -146,6 +162,7 @@ module cws_dispatch
   logic                                          load_fma;
   logic                                          load_sfu;
   logic                                          load_lsu;
+  logic                                          load_mma;
   logic                                          load_ctrl;
   logic                                          book;
   logic                                          retire;
@@ -173,6 +190,7 @@ module cws_dispatch
   assign fma_slot_free = !res_r[FMA_LATENCY+1].valid;
   assign sfu_free      = !sfu_valid_r || i_sfu_ready;
   assign lsu_free      = !lsu_valid_r || i_lsu_ready;
+  assign mma_free      = !mma_valid_r || i_mma_ready;
   assign ctrl_free     = !ctrl_valid_r || i_ctrl_ready;
 
   always_comb begin
@@ -180,6 +198,7 @@ module cws_dispatch
       sfu_full[w] = sfu_out_r[w] == VAR_OUT_MAX;
       lsu_none[w] = lsu_out_r[w] == '0;
       lsu_full[w] = lsu_out_r[w] == VAR_OUT_MAX;
+      mma_full[w] = mma_out_r[w] == VAR_OUT_MAX;
     end
   end
 
@@ -190,6 +209,7 @@ module cws_dispatch
       is_fma[c]  = i_coll_uop[c].entry.unit == UNIT_FMA;
       is_sfu[c]  = i_coll_uop[c].entry.unit == UNIT_SFU;
       is_lsu[c]  = i_coll_uop[c].entry.unit == UNIT_LSU;
+      is_mma[c]  = i_coll_uop[c].entry.unit == UNIT_MMA;
       is_ctrl[c] = i_coll_uop[c].entry.unit == UNIT_CTRL;
       has_dst[c] = i_coll_uop[c].entry.dst.read;
     end
@@ -232,10 +252,11 @@ module cws_dispatch
         rule_ok[c] = sfu_free && !sfu_full[warp];
       end else if (is_lsu[c]) begin
         rule_ok[c] = lsu_free && !older_lsu[c] && !lsu_full[warp];
+      end else if (is_mma[c]) begin
+        rule_ok[c] = mma_free && !mma_full[warp];
       end else if (is_ctrl[c]) begin
-        rule_ok[c] = ctrl_free
-            && !other_same_warp[c]
-            && (!waits_for_lsu(i_coll_uop[c].entry.opcode) || lsu_none[warp]);
+        rule_ok[c] = ctrl_free && !other_same_warp[c] &&
+            (!waits_for_lsu(i_coll_uop[c].entry.opcode) || lsu_none[warp]);
       end
       candidate[c] = i_coll_busy[c] && i_coll_ready[c] && rule_ok[c];
     end
@@ -265,6 +286,7 @@ module cws_dispatch
     load_fma      = 1'b0;
     load_sfu      = 1'b0;
     load_lsu      = 1'b0;
+    load_mma      = 1'b0;
     load_ctrl     = 1'b0;
     book          = 1'b0;
     retire        = 1'b0;
@@ -278,6 +300,7 @@ module cws_dispatch
         load_fma      = load_fma | is_fma[c];
         load_sfu      = load_sfu | is_sfu[c];
         load_lsu      = load_lsu | is_lsu[c];
+        load_mma      = load_mma | is_mma[c];
         load_ctrl     = load_ctrl | is_ctrl[c];
         book          = book | ((is_alu[c] || is_fma[c]) && has_dst[c]);
         retire        = retire | ((is_alu[c] || is_fma[c]) && !has_dst[c]);
@@ -287,6 +310,7 @@ module cws_dispatch
 
   assign o_dispatch_valid = dispatch;
   assign o_dispatch_coll  = pick_coll;
+  assign o_dispatch_unit  = pick_uop.entry.unit;
 
   // Port header
   always_comb begin
@@ -348,7 +372,7 @@ module cws_dispatch
     end
   end
 
-  // Outstanding SFU and LSU micro-ops
+  // Outstanding SFU, LSU and MMA micro-ops
   always_comb begin
     for (int w = 0; w < NUM_WARPS; w++) begin
       sfu_out_nxt[w] = sfu_out_r[w];
@@ -366,6 +390,14 @@ module cws_dispatch
       if (i_lsu_done_valid && (i_lsu_done_warp == WARP_W'(w))) begin
         lsu_out_nxt[w] = lsu_out_nxt[w] - 1'b1;
       end
+
+      mma_out_nxt[w] = mma_out_r[w];
+      if (load_mma && (pick_uop.warp == WARP_W'(w))) begin
+        mma_out_nxt[w] = mma_out_nxt[w] + 1'b1;
+      end
+      if (i_mma_done_valid && (i_mma_done_warp == WARP_W'(w))) begin
+        mma_out_nxt[w] = mma_out_nxt[w] - 1'b1;
+      end
     end
   end
 
@@ -380,6 +412,8 @@ module cws_dispatch
       sfu_r          <= '0;
       lsu_valid_r    <= 1'b0;
       lsu_r          <= '0;
+      mma_valid_r    <= 1'b0;
+      mma_r          <= '0;
       ctrl_valid_r   <= 1'b0;
       ctrl_r         <= '0;
       retire_valid_r <= 1'b0;
@@ -388,11 +422,13 @@ module cws_dispatch
       booked_r       <= '0;
       sfu_out_r      <= '0;
       lsu_out_r      <= '0;
+      mma_out_r      <= '0;
     end else begin
       alu_valid_r    <= load_alu;
       fma_valid_r    <= load_fma;
       sfu_valid_r    <= load_sfu || (sfu_valid_r && !i_sfu_ready);
       lsu_valid_r    <= load_lsu || (lsu_valid_r && !i_lsu_ready);
+      mma_valid_r    <= load_mma || (mma_valid_r && !i_mma_ready);
       ctrl_valid_r   <= load_ctrl || (ctrl_valid_r && !i_ctrl_ready);
       retire_valid_r <= retire;
       retire_warp_r  <= pick_uop.warp;
@@ -400,6 +436,7 @@ module cws_dispatch
       booked_r       <= booked_nxt;
       sfu_out_r      <= sfu_out_nxt;
       lsu_out_r      <= lsu_out_nxt;
+      mma_out_r      <= mma_out_nxt;
       if (load_alu) begin
         alu_r <= pick_header;
       end
@@ -411,6 +448,9 @@ module cws_dispatch
       end
       if (load_lsu) begin
         lsu_r <= pick_header;
+      end
+      if (load_mma) begin
+        mma_r <= pick_header;
       end
       if (load_ctrl) begin
         ctrl_r.warp    <= pick_uop.warp;
@@ -439,6 +479,9 @@ module cws_dispatch
     if (load_lsu) begin
       lsu_operands_r <= pick_operands;
     end
+    if (load_mma) begin
+      mma_operands_r <= pick_operands;
+    end
   end
 
   // Outputs
@@ -454,6 +497,9 @@ module cws_dispatch
   assign o_lsu_valid    = lsu_valid_r;
   assign o_lsu          = lsu_r;
   assign o_lsu_operands = lsu_operands_r;
+  assign o_mma_valid    = mma_valid_r;
+  assign o_mma          = mma_r;
+  assign o_mma_operands = mma_operands_r;
   assign o_ctrl_valid   = ctrl_valid_r;
   assign o_ctrl         = ctrl_r;
   assign o_booking      = res_r[0];
@@ -472,7 +518,7 @@ module cws_dispatch
 
   a_known_unit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_dispatch_valid |-> load_alu || load_fma || load_sfu || load_lsu || load_ctrl);
+      o_dispatch_valid |-> load_alu || load_fma || load_sfu || load_lsu || load_mma || load_ctrl);
 
   a_slot_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -513,6 +559,15 @@ module cws_dispatch
       o_lsu_operands
   )));
 
+  a_mma_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_mma_valid && !i_mma_ready |=>
+      o_mma_valid && (o_mma === $past(
+      o_mma
+  )) && (o_mma_operands === $past(
+      o_mma_operands
+  )));
+
   a_ctrl_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_ctrl_valid && !i_ctrl_ready |=> o_ctrl_valid && (o_ctrl === $past(
@@ -526,6 +581,10 @@ module cws_dispatch
   a_lsu_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       load_lsu |-> !lsu_valid_r || i_lsu_ready);
+
+  a_mma_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      load_mma |-> !mma_valid_r || i_mma_ready);
 
   a_ctrl_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -550,7 +609,8 @@ module cws_dispatch
 
     a_known_unit_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_coll_busy[c] |-> is_alu[c] || is_fma[c] || is_sfu[c] || is_lsu[c] || is_ctrl[c]);
+        i_coll_busy[c] |-> is_alu[c] || is_fma[c] || is_sfu[c] || is_lsu[c] || is_mma[c]
+        || is_ctrl[c]);
 
     a_lsu_order :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -563,8 +623,9 @@ module cws_dispatch
     a_bar_after_lsu :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         pick[c] && (i_coll_uop[c].entry.unit == UNIT_CTRL)
-        && waits_for_lsu(i_coll_uop[c].entry.opcode)
-        |-> lsu_out_r[i_coll_uop[c].warp] == '0);
+        && waits_for_lsu(
+        i_coll_uop[c].entry.opcode
+    ) |-> lsu_out_r[i_coll_uop[c].warp] == '0);
   end
 
   for (genvar w = 0; w < NUM_WARPS; w++) begin : g_warp_check
@@ -584,6 +645,14 @@ module cws_dispatch
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         load_lsu && (pick_uop.warp == WARP_W'(w)) |-> lsu_out_r[w] != VAR_OUT_MAX);
 
+    a_mma_done_outstanding :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_mma_done_valid && (i_mma_done_warp == WARP_W'(w)) |-> mma_out_r[w] != '0);
+
+    a_mma_out_limit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        load_mma && (pick_uop.warp == WARP_W'(w)) |-> mma_out_r[w] != VAR_OUT_MAX);
+
     // Outstanding limit at issue
     // A warp's micro-ops of one unit waiting in collectors, plus those
     // counted here, never pass the limit, so a held micro-op never takes a
@@ -592,14 +661,17 @@ module cws_dispatch
     localparam int BOUND_W = VAR_OUT_W + 1;
     logic [WAITING_W-1:0] sfu_waiting;
     logic [WAITING_W-1:0] lsu_waiting;
+    logic [WAITING_W-1:0] mma_waiting;
 
     always_comb begin
       sfu_waiting = '0;
       lsu_waiting = '0;
+      mma_waiting = '0;
       for (int c = 0; c < NUM_COLLECTORS; c++) begin
         if (i_coll_busy[c] && (i_coll_uop[c].warp == WARP_W'(w))) begin
           sfu_waiting = sfu_waiting + WAITING_W'(is_sfu[c]);
           lsu_waiting = lsu_waiting + WAITING_W'(is_lsu[c]);
+          mma_waiting = mma_waiting + WAITING_W'(is_mma[c]);
         end
       end
     end
@@ -625,7 +697,56 @@ module cws_dispatch
           lsu_waiting,
           lsu_out_r[w]
       );
+
+    a_mma_collector_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        BOUND_W'(mma_waiting) + BOUND_W'(mma_out_r[w]) <= BOUND_W'(VAR_OUT_LIMIT))
+    else
+      $error(
+          "cws_dispatch: warp %0d has %0d MMA micro-ops in collectors and %0d outstanding",
+          w,
+          mma_waiting,
+          mma_out_r[w]
+      );
   end
+
+  // Collector caps
+  // The scheduler holds a micro-op over a cap at issue, so the collectors
+  // never hold more than the caps allow.
+  localparam int HELD_W = $clog2(NUM_COLLECTORS + 1);
+  logic [HELD_W-1:0] sfu_held;
+  logic [HELD_W-1:0] lsu_held;
+  logic [HELD_W-1:0] mma_held;
+  logic [HELD_W+1:0] var_held;
+
+  always_comb begin
+    sfu_held = '0;
+    lsu_held = '0;
+    mma_held = '0;
+    for (int c = 0; c < NUM_COLLECTORS; c++) begin
+      sfu_held = sfu_held + HELD_W'(i_coll_busy[c] && is_sfu[c]);
+      lsu_held = lsu_held + HELD_W'(i_coll_busy[c] && is_lsu[c]);
+      mma_held = mma_held + HELD_W'(i_coll_busy[c] && is_mma[c]);
+    end
+    var_held = (HELD_W + 2)'(sfu_held) + (HELD_W + 2)'(lsu_held) + (HELD_W + 2)'(mma_held);
+  end
+
+  a_unit_cap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (sfu_held <= HELD_W'(UNIT_COLL_CAP)) && (lsu_held <= HELD_W'(UNIT_COLL_CAP))
+      && (mma_held <= HELD_W'(UNIT_COLL_CAP)))
+  else
+    $error(
+        "cws_dispatch: collectors hold %0d SFU, %0d LSU and %0d MMA micro-ops, over the unit cap",
+        sfu_held,
+        lsu_held,
+        mma_held
+    );
+
+  a_var_cap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) var_held <= (HELD_W + 2)'(VAR_COLL_CAP))
+  else
+    $error("cws_dispatch: collectors hold %0d variable-latency micro-ops, over the cap", var_held);
 `endif
 
 endmodule

@@ -4,11 +4,13 @@
 // only does the pick, the micro-op mux and the collector choice. For the warp
 // that issues now, next cycle's eligibility comes from its second buffer
 // entry, checked against the head here and against the scoreboard there, so
-// one warp can issue on back-to-back cycles. A warp's SFU and LSU micro-ops
-// are counted from issue until their results leave the writeback queue, and
-// a head at the outstanding limit is not eligible, so it never takes a
-// collector. The pick is greedy-then-oldest or loose round-robin, selected
-// per cycle from the policy input.
+// one warp can issue on back-to-back cycles. A warp's SFU, LSU and MMA
+// micro-ops are counted from issue until their results leave the writeback
+// queue, and a head at the outstanding limit is not eligible, so it never
+// takes a collector. The collector caps are checked at the pick against
+// registered counts of the collectors each variable-latency unit holds. The
+// pick is greedy-then-oldest or loose round-robin, selected per cycle from
+// the policy input.
 
 module cws_scheduler
   import cws_pkg::*;
@@ -34,6 +36,10 @@ module cws_scheduler
     input  logic        [        WARP_W-1:0]                i_sfu_done_warp,
     input  logic                                            i_lsu_done_valid,
     input  logic        [        WARP_W-1:0]                i_lsu_done_warp,
+    input  logic                                            i_mma_done_valid,
+    input  logic        [        WARP_W-1:0]                i_mma_done_warp,
+    input  logic                                            i_dispatch_valid,
+    input  logic        [               2:0]                i_dispatch_unit,
     output logic                                            o_issue_valid,
     output logic        [        COLL_W-1:0]                o_issue_coll,
     output issue_t                                          o_issue,
@@ -46,6 +52,14 @@ module cws_scheduler
 );
 
   localparam logic [VAR_OUT_W-1:0] VAR_OUT_MAX = VAR_OUT_W'(VAR_OUT_LIMIT);
+
+  // Collector caps
+  // Units are numbered SFU, LSU, MMA in the per-unit vectors below.
+  localparam int NUM_VAR_UNITS = 3;
+  localparam int HELD_W = $clog2(NUM_COLLECTORS + 1);
+  localparam int VAR_SFU = 0;
+  localparam int VAR_LSU = 1;
+  localparam int VAR_MMA = 2;
 
   // Registered state
   logic        [     NUM_WARPS-1:0]                     elig_r;
@@ -79,21 +93,38 @@ module cws_scheduler
   logic                                                 picked_reuse_any;
   logic        [        COLL_W-1:0]                     picked_reuse_coll;
 
-  // Outstanding SFU and LSU micro-ops from issue
+  // Outstanding SFU, LSU and MMA micro-ops from issue
   logic        [     NUM_WARPS-1:0][     VAR_OUT_W-1:0] sfu_count_r;
   logic        [     NUM_WARPS-1:0][     VAR_OUT_W-1:0] sfu_count_nxt;
   logic        [     NUM_WARPS-1:0][     VAR_OUT_W-1:0] lsu_count_r;
   logic        [     NUM_WARPS-1:0][     VAR_OUT_W-1:0] lsu_count_nxt;
+  logic        [     NUM_WARPS-1:0][     VAR_OUT_W-1:0] mma_count_r;
+  logic        [     NUM_WARPS-1:0][     VAR_OUT_W-1:0] mma_count_nxt;
   logic        [     NUM_WARPS-1:0]                     head_sfu;
   logic        [     NUM_WARPS-1:0]                     head_lsu;
+  logic        [     NUM_WARPS-1:0]                     head_mma;
   logic        [     NUM_WARPS-1:0]                     second_sfu;
   logic        [     NUM_WARPS-1:0]                     second_lsu;
+  logic        [     NUM_WARPS-1:0]                     second_mma;
   logic        [     NUM_WARPS-1:0]                     sfu_full;
   logic        [     NUM_WARPS-1:0]                     sfu_near;
   logic        [     NUM_WARPS-1:0]                     lsu_full;
   logic        [     NUM_WARPS-1:0]                     lsu_near;
+  logic        [     NUM_WARPS-1:0]                     mma_full;
+  logic        [     NUM_WARPS-1:0]                     mma_near;
   logic        [     NUM_WARPS-1:0]                     head_held;
   logic        [     NUM_WARPS-1:0]                     second_held;
+
+  // Collectors held per variable-latency unit
+  logic        [ NUM_VAR_UNITS-1:0][        HELD_W-1:0] held_r;
+  logic        [ NUM_VAR_UNITS-1:0][        HELD_W-1:0] held_nxt;
+  logic        [        HELD_W-1:0]                     var_held_r;
+  logic        [        HELD_W-1:0]                     var_held_nxt;
+  logic        [ NUM_VAR_UNITS-1:0]                     unit_capped_r;
+  logic                                                 var_capped_r;
+  logic        [ NUM_VAR_UNITS-1:0]                     issue_var;
+  logic        [ NUM_VAR_UNITS-1:0]                     dispatch_var;
+  logic        [     NUM_WARPS-1:0]                     head_capped;
 
   // Eligibility inputs
   logic        [     NUM_WARPS-1:0]                     head_ok;
@@ -133,7 +164,9 @@ module cws_scheduler
   endfunction
 
   // Candidates
-  assign candidate     = elig_r & i_can_issue & i_head_valid;
+  // A head over a collector cap is passed over here rather than in the
+  // registered eligibility, so a freed place is used in the same cycle.
+  assign candidate     = elig_r & i_can_issue & i_head_valid & ~head_capped;
   assign coll_free     = ~i_coll_busy;
   assign coll_any_free = |coll_free;
 
@@ -211,15 +244,21 @@ module cws_scheduler
     for (int w = 0; w < NUM_WARPS; w++) begin
       head_sfu[w] = i_head[w].unit == UNIT_SFU;
       head_lsu[w] = i_head[w].unit == UNIT_LSU;
+      head_mma[w] = i_head[w].unit == UNIT_MMA;
       second_sfu[w] = i_second[w].unit == UNIT_SFU;
       second_lsu[w] = i_second[w].unit == UNIT_LSU;
+      second_mma[w] = i_second[w].unit == UNIT_MMA;
       sfu_full[w] = sfu_count_r[w] == VAR_OUT_MAX;
       sfu_near[w] = sfu_count_r[w] == VAR_OUT_MAX - 1'b1;
       lsu_full[w] = lsu_count_r[w] == VAR_OUT_MAX;
       lsu_near[w] = lsu_count_r[w] == VAR_OUT_MAX - 1'b1;
-      head_held[w] = (head_sfu[w] && sfu_full[w]) || (head_lsu[w] && lsu_full[w]);
+      mma_full[w] = mma_count_r[w] == VAR_OUT_MAX;
+      mma_near[w] = mma_count_r[w] == VAR_OUT_MAX - 1'b1;
+      head_held[w] = (head_sfu[w] && sfu_full[w]) || (head_lsu[w] && lsu_full[w]) ||
+          (head_mma[w] && mma_full[w]);
       second_held[w] = (second_sfu[w] && (sfu_full[w] || (sfu_near[w] && head_sfu[w]))) ||
-          (second_lsu[w] && (lsu_full[w] || (lsu_near[w] && head_lsu[w])));
+          (second_lsu[w] && (lsu_full[w] || (lsu_near[w] && head_lsu[w]))) ||
+          (second_mma[w] && (mma_full[w] || (mma_near[w] && head_mma[w])));
     end
   end
 
@@ -240,6 +279,40 @@ module cws_scheduler
       if (i_lsu_done_valid && (i_lsu_done_warp == WARP_W'(w))) begin
         lsu_count_nxt[w] = lsu_count_nxt[w] - 1'b1;
       end
+
+      mma_count_nxt[w] = mma_count_r[w];
+      if (issue_onehot[w] && head_mma[w]) begin
+        mma_count_nxt[w] = mma_count_nxt[w] + 1'b1;
+      end
+      if (i_mma_done_valid && (i_mma_done_warp == WARP_W'(w))) begin
+        mma_count_nxt[w] = mma_count_nxt[w] - 1'b1;
+      end
+    end
+  end
+
+  // Collector caps
+  // A collector counts for its unit from the cycle after its issue up to
+  // its dispatch pick, which frees it for the next cycle. The cap flags are
+  // worked out from the next counts and registered, so the pick only reads
+  // flops and the head's unit.
+  always_comb begin
+    issue_var[VAR_SFU]    = (issue_onehot & head_sfu) != '0;
+    issue_var[VAR_LSU]    = (issue_onehot & head_lsu) != '0;
+    issue_var[VAR_MMA]    = (issue_onehot & head_mma) != '0;
+    dispatch_var[VAR_SFU] = i_dispatch_valid && (i_dispatch_unit == UNIT_SFU);
+    dispatch_var[VAR_LSU] = i_dispatch_valid && (i_dispatch_unit == UNIT_LSU);
+    dispatch_var[VAR_MMA] = i_dispatch_valid && (i_dispatch_unit == UNIT_MMA);
+    for (int u = 0; u < NUM_VAR_UNITS; u++) begin
+      held_nxt[u] = held_r[u] + HELD_W'(issue_var[u]) - HELD_W'(dispatch_var[u]);
+    end
+    var_held_nxt = var_held_r + HELD_W'(issue_var != '0) - HELD_W'(dispatch_var != '0);
+  end
+
+  always_comb begin
+    for (int w = 0; w < NUM_WARPS; w++) begin
+      head_capped[w] = var_capped_r && (head_sfu[w] || head_lsu[w] || head_mma[w]) ||
+          (head_sfu[w] && unit_capped_r[VAR_SFU]) || (head_lsu[w] && unit_capped_r[VAR_LSU]) ||
+          (head_mma[w] && unit_capped_r[VAR_MMA]);
     end
   end
 
@@ -297,11 +370,16 @@ module cws_scheduler
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      elig_r       <= '0;
-      last_r       <= '0;
-      after_last_r <= '1;
-      sfu_count_r  <= '0;
-      lsu_count_r  <= '0;
+      elig_r        <= '0;
+      last_r        <= '0;
+      after_last_r  <= '1;
+      sfu_count_r   <= '0;
+      lsu_count_r   <= '0;
+      mma_count_r   <= '0;
+      held_r        <= '0;
+      var_held_r    <= '0;
+      unit_capped_r <= '0;
+      var_capped_r  <= 1'b0;
       for (int i = 0; i < NUM_WARPS; i++) begin
         for (int j = 0; j < NUM_WARPS; j++) begin
           older_r[i][j] <= i < j;
@@ -312,6 +390,13 @@ module cws_scheduler
       older_r     <= older_nxt;
       sfu_count_r <= sfu_count_nxt;
       lsu_count_r <= lsu_count_nxt;
+      mma_count_r <= mma_count_nxt;
+      held_r      <= held_nxt;
+      var_held_r  <= var_held_nxt;
+      for (int u = 0; u < NUM_VAR_UNITS; u++) begin
+        unit_capped_r[u] <= held_nxt[u] >= HELD_W'(UNIT_COLL_CAP);
+      end
+      var_capped_r <= var_held_nxt >= HELD_W'(VAR_COLL_CAP);
       if (o_issue_valid) begin
         last_r       <= issue_onehot;
         after_last_r <= after_last_nxt;
@@ -350,7 +435,7 @@ module cws_scheduler
           (i_head[w].fault == FAULT_NONE);
     end
 
-    if ((show_ready != '0) && coll_any_free) begin
+    if (((show_ready & ~head_capped) != '0) && coll_any_free) begin
       o_stall_cause = STALL_PIPELINE;
     end else if (show_ready != '0) begin
       o_stall_cause = STALL_COLLECTOR;
@@ -424,6 +509,36 @@ module cws_scheduler
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_stall_valid != o_issue_valid)
   else $error("cws_scheduler: stall and issue in one cycle");
 
+  // Collector cap counts
+  // Each count stays within its cap, the flags follow the counts, and a
+  // dispatch of a unit finds a collector of that unit counted.
+  for (genvar u = 0; u < NUM_VAR_UNITS; u++) begin : g_unit_assert
+    a_held_cap :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) held_r[u] <= HELD_W'(UNIT_COLL_CAP))
+    else $error("cws_scheduler: unit %0d holds %0d collectors, over its cap", u, held_r[u]);
+
+    a_held_dispatch :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) dispatch_var[u] |-> held_r[u] != '0)
+    else $error("cws_scheduler: unit %0d dispatched with no collector counted", u);
+
+    a_unit_flag :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      unit_capped_r[u] == (held_r[u] >= HELD_W'(UNIT_COLL_CAP)))
+    else $error("cws_scheduler: cap flag of unit %0d does not follow its count", u);
+  end
+
+  a_var_cap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (var_held_r <= HELD_W'(VAR_COLL_CAP))
+    && ((HELD_W + 2)'(var_held_r) == (HELD_W + 2)'(held_r[VAR_SFU]) + (HELD_W + 2)'(held_r[VAR_LSU])
+        + (HELD_W + 2)'(held_r[VAR_MMA])))
+  else $error("cws_scheduler: %0d collectors hold variable-latency micro-ops", var_held_r);
+
+  a_var_flag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    var_capped_r == (var_held_r >= HELD_W'(VAR_COLL_CAP)))
+  else $error("cws_scheduler: variable-latency cap flag does not follow its count");
+
   a_fault_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_fault_valid |-> i_head_valid[o_fault_warp] && (o_fault_cause != FAULT_NONE))
@@ -450,11 +565,25 @@ module cws_scheduler
       i_lsu_done_valid && (i_lsu_done_warp == WARP_W'(w)) |-> lsu_count_r[w] != '0)
     else $error("cws_scheduler: LSU result of warp %0d with none outstanding", w);
 
+    a_mma_limit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue_onehot[w] && head_mma[w] |-> !mma_full[w])
+    else $error("cws_scheduler: warp %0d issued an MMA micro-op at the outstanding limit", w);
+
+    a_mma_done_counted :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_mma_done_valid && (i_mma_done_warp == WARP_W'(w)) |-> mma_count_r[w] != '0)
+    else $error("cws_scheduler: MMA result of warp %0d with none outstanding", w);
+
     a_launch_counts_clear :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_launch_valid && (i_launch_warp == WARP_W'(w)) |->
-        (sfu_count_r[w] == '0) && (lsu_count_r[w] == '0))
-    else $error("cws_scheduler: warp %0d launched with SFU or LSU micro-ops outstanding", w);
+        (sfu_count_r[w] == '0) && (lsu_count_r[w] == '0) && (mma_count_r[w] == '0))
+    else $error("cws_scheduler: warp %0d launched with variable-latency micro-ops outstanding", w);
+
+    a_capped_not_issued :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_onehot[w] |-> !head_capped[w])
+    else $error("cws_scheduler: warp %0d issued over a collector cap", w);
 
     a_round_robin_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) passed_r[w] < PASS_W'(NUM_WARPS))

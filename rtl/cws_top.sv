@@ -3,8 +3,8 @@
 // Micro-ops enter per-warp buffers, the scheduler issues one warp per cycle
 // into an operand collector, the collectors read the four register-file
 // banks through the bank arbiter, and dispatch sends each micro-op with its
-// operands to one execution port or to the divergence unit. Writeback takes
-// results back into the banks and releases the scoreboard.
+// operands to one of the five execution ports or to the divergence unit.
+// Writeback takes results back into the banks and releases the scoreboard.
 
 module cws_top
   import cws_pkg::*;
@@ -153,6 +153,7 @@ module cws_top
   // Dispatch and writeback
   logic                                                                      dispatch_valid;
   logic         [                 COLL_W-1:0]                                dispatch_coll;
+  logic         [                        2:0]                                dispatch_unit;
   logic                                                                      ctrl_valid;
   logic                                                                      ctrl_ready;
   ctrl_req_t                                                                 ctrl_req;
@@ -173,6 +174,8 @@ module cws_top
   logic         [                 WARP_W-1:0]                                lsu_done_warp;
   logic                                                                      sfu_done_valid;
   logic         [                 WARP_W-1:0]                                sfu_done_warp;
+  logic                                                                      mma_done_valid;
+  logic         [                 WARP_W-1:0]                                mma_done_warp;
   logic                                                                      retire_valid;
   logic         [                 WARP_W-1:0]                                retire_warp;
 
@@ -204,6 +207,7 @@ module cws_top
       .i_fault_pc          (fault_pc),
       .i_fault_cause       (fault_cause),
       .i_issue_valid       (issue_valid),
+      .i_read_valid        (read_valid),
       .i_stall_valid       (stall_valid),
       .i_stall_cause       (stall_cause)
   );
@@ -305,6 +309,10 @@ module cws_top
       .i_sfu_done_warp   (sfu_done_warp),
       .i_lsu_done_valid  (lsu_done_valid),
       .i_lsu_done_warp   (lsu_done_warp),
+      .i_mma_done_valid  (mma_done_valid),
+      .i_mma_done_warp   (mma_done_warp),
+      .i_dispatch_valid  (dispatch_valid),
+      .i_dispatch_unit   (dispatch_unit),
       .o_issue_valid     (issue_valid),
       .o_issue_coll      (issue_coll),
       .o_issue           (issue),
@@ -385,6 +393,7 @@ module cws_top
       .i_coll_older        (coll_older),
       .o_dispatch_valid    (dispatch_valid),
       .o_dispatch_coll     (dispatch_coll),
+      .o_dispatch_unit     (dispatch_unit),
       .o_alu_valid         (o_alu_valid),
       .o_alu               (o_alu),
       .o_alu_operands      (o_alu_operands),
@@ -399,6 +408,10 @@ module cws_top
       .i_lsu_ready         (i_lsu_ready),
       .o_lsu               (o_lsu),
       .o_lsu_operands      (o_lsu_operands),
+      .o_mma_valid         (o_mma_valid),
+      .i_mma_ready         (i_mma_ready),
+      .o_mma               (o_mma),
+      .o_mma_operands      (o_mma_operands),
       .o_ctrl_valid        (ctrl_valid),
       .i_ctrl_ready        (ctrl_ready),
       .o_ctrl              (ctrl_req),
@@ -415,6 +428,8 @@ module cws_top
       .i_lsu_done_warp     (lsu_done_warp),
       .i_sfu_done_valid    (sfu_done_valid),
       .i_sfu_done_warp     (sfu_done_warp),
+      .i_mma_done_valid    (mma_done_valid),
+      .i_mma_done_warp     (mma_done_warp),
       .o_retire_valid      (retire_valid),
       .o_retire_warp       (retire_warp)
   );
@@ -440,6 +455,10 @@ module cws_top
       .o_lsu_result_ready  (o_lsu_result_ready),
       .i_lsu_result        (i_lsu_result),
       .i_lsu_result_data   (i_lsu_result_data),
+      .i_mma_result_valid  (i_mma_result_valid),
+      .o_mma_result_ready  (o_mma_result_ready),
+      .i_mma_result        (i_mma_result),
+      .i_mma_result_data   (i_mma_result_data),
       .i_alloc_base        (alloc_base),
       .i_bank_used         (bank_used),
       .i_booked            (booked),
@@ -456,6 +475,8 @@ module cws_top
       .o_lsu_done_warp     (lsu_done_warp),
       .o_sfu_done_valid    (sfu_done_valid),
       .o_sfu_done_warp     (sfu_done_warp),
+      .o_mma_done_valid    (mma_done_valid),
+      .o_mma_done_warp     (mma_done_warp),
       .i_issue_valid       (issue_valid),
       .i_issue_warp        (issue.warp),
       .i_retire_valid      (retire_valid),
@@ -498,12 +519,6 @@ module cws_top
     );
   end
 
-  // MMA port, not yet connected
-  assign o_mma_valid        = 1'b0;
-  assign o_mma              = '0;
-  assign o_mma_operands     = '0;
-  assign o_mma_result_ready = 1'b0;
-
   // Issue trace
   assign o_trace_valid = issue_valid;
   assign o_trace.warp  = issue.warp;
@@ -514,7 +529,7 @@ module cws_top
 `ifndef SYNTHESIS
   a_ready_low_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_pready && (o_uop_ready == '0)
-      && !o_sfu_result_ready && !o_lsu_result_ready)
+      && !o_sfu_result_ready && !o_lsu_result_ready && !o_mma_result_ready)
   else $error("cws_top: a ready output is high during reset");
 
   a_trace_known :
@@ -531,7 +546,8 @@ module cws_top
         o_alu_valid,
         o_fma_valid,
         o_sfu_valid && $rose(o_sfu_valid),
-        o_lsu_valid && $rose(o_lsu_valid)
+        o_lsu_valid && $rose(o_lsu_valid),
+        o_mma_valid && $rose(o_mma_valid)
       }
   ))
   else $error("cws_top: more than one dispatch started in a cycle");

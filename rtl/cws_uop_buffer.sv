@@ -119,7 +119,7 @@ module cws_uop_buffer
     end
 
     // Fault priority
-    if (i_fill_uop.unit > UNIT_CTRL) begin
+    if (i_fill_uop.unit > UNIT_MMA) begin
       fill_entry.fault = FAULT_BAD_UNIT;
     end else if ((i_fill_uop.unit == UNIT_CTRL) && !fill_ctrl_known) begin
       fill_entry.fault = FAULT_BAD_CTRL;

@@ -1,12 +1,13 @@
 // Writeback
 //
 // Fixed-latency results are captured in the cycle their booked slot comes
-// due and written one cycle later under the booked lane mask. SFU and LSU
-// results wait in a shared queue and the head is written in any cycle with
-// no fixed write, provided its bank has a write-buffer entry that is neither
-// used nor booked. Every register write releases the scoreboard and the
-// reuse copies, and a per-warp count of micro-ops in flight tells the warp
-// table when a draining warp is done.
+// due and written one cycle later under the booked lane mask. SFU, LSU and
+// MMA results wait in a shared queue and the head is written in any cycle
+// with no fixed write, provided its bank has a write-buffer entry that is
+// neither used nor booked. The three result readies come from the queue's
+// fill level and a rotating priority pointer. Every register write releases
+// the scoreboard and the reuse copies, and a per-warp count of micro-ops in
+// flight tells the warp table when a draining warp is done.
 
 module cws_writeback
   import cws_pkg::*;
@@ -30,6 +31,10 @@ module cws_writeback
     output logic                                      o_lsu_result_ready,
     input  vres_t                                     i_lsu_result,
     input  row_data_t                                 i_lsu_result_data,
+    input  logic                                      i_mma_result_valid,
+    output logic                                      o_mma_result_ready,
+    input  vres_t                                     i_mma_result,
+    input  row_data_t                                 i_mma_result_data,
     input  logic         [NUM_WARPS-1:0][ALLOC_W-1:0] i_alloc_base,
     input  logic         [NUM_BANKS-1:0][        2:0] i_bank_used,
     input  logic         [NUM_BANKS-1:0][        2:0] i_booked,
@@ -46,6 +51,8 @@ module cws_writeback
     output logic         [   WARP_W-1:0]              o_lsu_done_warp,
     output logic                                      o_sfu_done_valid,
     output logic         [   WARP_W-1:0]              o_sfu_done_warp,
+    output logic                                      o_mma_done_valid,
+    output logic         [   WARP_W-1:0]              o_mma_done_warp,
     input  logic                                      i_issue_valid,
     input  logic         [   WARP_W-1:0]              i_issue_warp,
     input  logic                                      i_retire_valid,
@@ -62,6 +69,13 @@ module cws_writeback
   localparam int WAIT_W = $clog2(STARVE_LIMIT + 1);
   localparam int CREDIT_W = 4;
 
+  // Result sources, in the order in which one cycle's results are queued
+  localparam int NUM_SOURCES = 3;
+  localparam int SRC_SFU = 0;
+  localparam int SRC_LSU = 1;
+  localparam int SRC_MMA = 2;
+  localparam int SRC_W = 2;
+
   // Micro-ops in flight per warp
   // The count covers collectors, port registers, execution units and the
   // queue. It stays within FLIGHT_BOUND, which is below FLIGHT_MAX:
@@ -69,14 +83,15 @@ module cws_writeback
   //   - dispatch picks one micro-op per cycle, and a fixed-latency one
   //     leaves the count at the latest FMA_LATENCY + 2 cycles after its
   //     pick, so at most that many are between pick and write,
-  //   - issue and dispatch hold each warp to VAR_OUT_LIMIT SFU and
-  //     VAR_OUT_LIMIT LSU micro-ops until they leave the queue,
+  //   - issue and dispatch hold each warp to VAR_OUT_LIMIT micro-ops of
+  //     each of the SFU, LSU and MMA until they leave the queue,
   //   - a control micro-op waits for every other micro-op of its warp to
   //     leave the collectors, and the warp takes no fill behind it, so at
   //     most one is out.
   localparam int FLIGHT_W = 8;
   localparam logic [FLIGHT_W-1:0] FLIGHT_MAX = '1;
-  localparam int FLIGHT_BOUND = NUM_COLLECTORS + (FMA_LATENCY + 2) + 2 * VAR_OUT_LIMIT + 1;
+  localparam int FLIGHT_BOUND =
+      NUM_COLLECTORS + (FMA_LATENCY + 2) + NUM_SOURCES * VAR_OUT_LIMIT + 1;
 
   if (FLIGHT_BOUND >= 2 ** FLIGHT_W) begin : g_flight_check
     $error("cws_writeback: in-flight bound %0d does not fit %0d bits", FLIGHT_BOUND, FLIGHT_W);
@@ -92,7 +107,7 @@ module cws_writeback
   } fixed_t;
 
   typedef struct packed {
-    logic                 lsu;
+    logic [SRC_W-1:0]     source;
     logic [WARP_W-1:0]    warp;
     logic                 dst_en;
     logic [REG_W-1:0]     dst;
@@ -102,52 +117,54 @@ module cws_writeback
   } vq_entry_t;
 
   // Fixed result stage
-  fixed_t                                   fixed_r;
-  row_data_t                                fixed_data_r;
+  fixed_t                                    fixed_r;
+  row_data_t                                 fixed_data_r;
 
   // Queue state
-  vq_entry_t [  VQ_DEPTH-1:0]               vq_r;
-  row_data_t [  VQ_DEPTH-1:0]               vq_data_r;
-  logic      [  VQ_PTR_W-1:0]               head_r;
-  logic      [  VQ_PTR_W-1:0]               tail_r;
-  logic      [VQ_COUNT_W-1:0]               count_r;
-  logic      [  VQ_PTR_W-1:0]               head_nxt;
-  logic      [  VQ_PTR_W-1:0]               tail_nxt;
-  logic      [VQ_COUNT_W-1:0]               count_nxt;
-  logic                                     prefer_lsu_r;
-  logic      [    WAIT_W-1:0]               wait_r;
-  logic      [    WAIT_W-1:0]               wait_nxt;
+  vq_entry_t [   VQ_DEPTH-1:0]               vq_r;
+  row_data_t [   VQ_DEPTH-1:0]               vq_data_r;
+  logic      [   VQ_PTR_W-1:0]               head_r;
+  logic      [   VQ_PTR_W-1:0]               tail_r;
+  logic      [ VQ_COUNT_W-1:0]               count_r;
+  logic      [   VQ_PTR_W-1:0]               head_nxt;
+  logic      [   VQ_PTR_W-1:0]               tail_nxt;
+  logic      [ VQ_COUNT_W-1:0]               count_nxt;
+  logic      [NUM_SOURCES-1:0]               prio_r;
+  logic      [NUM_SOURCES-1:0]               prio_nxt;
+  logic      [     WAIT_W-1:0]               wait_r;
+  logic      [     WAIT_W-1:0]               wait_nxt;
 
   // Queue push and pop
-  logic                                     sfu_push;
-  logic                                     lsu_push;
-  logic      [  VQ_PTR_W-1:0]               sfu_slot;
-  logic      [  VQ_PTR_W-1:0]               lsu_slot;
-  vq_entry_t                                sfu_entry;
-  vq_entry_t                                lsu_entry;
-  logic                                     head_valid;
-  vq_entry_t                                head;
-  logic      [ NUM_BANKS-1:0]               bank_room;
-  logic                                     var_write;
-  logic                                     pop;
+  logic      [NUM_SOURCES-1:0]               offer;
+  logic      [NUM_SOURCES-1:0]               ready;
+  logic      [NUM_SOURCES-1:0]               push;
+  logic      [ VQ_COUNT_W-1:0]               push_count;
+  logic      [NUM_SOURCES-1:0][VQ_PTR_W-1:0] slot;
+  vq_entry_t [NUM_SOURCES-1:0]               source_entry;
+  row_data_t [NUM_SOURCES-1:0]               source_data;
+  logic                                      head_valid;
+  vq_entry_t                                 head;
+  logic      [  NUM_BANKS-1:0]               bank_room;
+  logic                                      var_write;
+  logic                                      pop;
 
   // In-flight counts
-  logic      [ NUM_WARPS-1:0][FLIGHT_W-1:0] flight_r;
-  logic      [ NUM_WARPS-1:0][FLIGHT_W-1:0] flight_nxt;
-  logic      [ NUM_WARPS-1:0]               quiet_r;
-  logic      [ NUM_WARPS-1:0]               flight_inc;
-  logic      [ NUM_WARPS-1:0][         2:0] flight_dec;
+  logic      [  NUM_WARPS-1:0][FLIGHT_W-1:0] flight_r;
+  logic      [  NUM_WARPS-1:0][FLIGHT_W-1:0] flight_nxt;
+  logic      [  NUM_WARPS-1:0]               quiet_r;
+  logic      [  NUM_WARPS-1:0]               flight_inc;
+  logic      [  NUM_WARPS-1:0][         2:0] flight_dec;
 
   // Queue entry at push
   // Bank and row are worked out as the result enters, so the head only has
   // to look up its bank's room. The warp's allocation cannot change while
   // it still has a result outstanding.
-  function automatic vq_entry_t make_entry(input vres_t result, input logic is_lsu,
+  function automatic vq_entry_t make_entry(input vres_t result, input logic [SRC_W-1:0] source,
                                            input logic [ALLOC_W-1:0] base);
     vq_entry_t              entry;
     logic      [PHYS_W-1:0] phys;
     phys         = (PHYS_W'(base) << $clog2(ALLOC_STEP)) + PHYS_W'(result.dst);
-    entry.lsu    = is_lsu;
+    entry.source = source;
     entry.warp   = result.warp;
     entry.dst_en = result.dst_en;
     entry.dst    = result.dst;
@@ -157,25 +174,62 @@ module cws_writeback
     return entry;
   endfunction
 
-  assign sfu_entry = make_entry(i_sfu_result, 1'b0, i_alloc_base[i_sfu_result.warp]);
-  assign lsu_entry = make_entry(i_lsu_result, 1'b1, i_alloc_base[i_lsu_result.warp]);
+  assign source_entry[SRC_SFU] = make_entry(
+      i_sfu_result, SRC_W'(SRC_SFU), i_alloc_base[i_sfu_result.warp]
+  );
+  assign source_entry[SRC_LSU] = make_entry(
+      i_lsu_result, SRC_W'(SRC_LSU), i_alloc_base[i_lsu_result.warp]
+  );
+  assign source_entry[SRC_MMA] = make_entry(
+      i_mma_result, SRC_W'(SRC_MMA), i_alloc_base[i_mma_result.warp]
+  );
+  assign source_data[SRC_SFU] = i_sfu_result_data;
+  assign source_data[SRC_LSU] = i_lsu_result_data;
+  assign source_data[SRC_MMA] = i_mma_result_data;
+  assign offer = {i_mma_result_valid, i_lsu_result_valid, i_sfu_result_valid};
 
   // Result ready
-  // With two or more free entries both units are ready. A single free entry
-  // alternates between them every cycle, so neither can be locked out.
+  // The source under the priority pointer needs one free entry, the next
+  // one in turn two and the last three. The pointer moves on every cycle
+  // unless its source waits on a full queue, so every source reaches the
+  // front within two cycles with a free entry. The readies read only flops.
   always_comb begin
-    logic two_free;
-    logic one_free;
-    two_free           = count_r <= VQ_COUNT_W'(VQ_DEPTH - 2);
-    one_free           = count_r == VQ_COUNT_W'(VQ_DEPTH - 1);
-    o_sfu_result_ready = i_rst_n && (two_free || (one_free && !prefer_lsu_r));
-    o_lsu_result_ready = i_rst_n && (two_free || (one_free && prefer_lsu_r));
+    logic [VQ_COUNT_W-1:0] free;
+    logic [VQ_COUNT_W-1:0] turn;
+    free = VQ_COUNT_W'(VQ_DEPTH) - count_r;
+    for (int s = 0; s < NUM_SOURCES; s++) begin
+      if (prio_r[s]) begin
+        turn = VQ_COUNT_W'(0);
+      end else if (prio_r[(s+NUM_SOURCES-1)%NUM_SOURCES]) begin
+        turn = VQ_COUNT_W'(1);
+      end else begin
+        turn = VQ_COUNT_W'(2);
+      end
+      ready[s] = i_rst_n && (free > turn);
+    end
   end
 
-  assign sfu_push   = i_sfu_result_valid && o_sfu_result_ready;
-  assign lsu_push   = i_lsu_result_valid && o_lsu_result_ready;
-  assign sfu_slot   = tail_r;
-  assign lsu_slot   = sfu_push ? tail_r + 1'b1 : tail_r;
+  assign o_sfu_result_ready = ready[SRC_SFU];
+  assign o_lsu_result_ready = ready[SRC_LSU];
+  assign o_mma_result_ready = ready[SRC_MMA];
+  assign push = offer & ready;
+
+  always_comb begin
+    push_count = '0;
+    for (int s = 0; s < NUM_SOURCES; s++) begin
+      slot[s]    = tail_r + VQ_PTR_W'(push_count);
+      push_count = push_count + VQ_COUNT_W'(push[s]);
+    end
+  end
+
+  // Priority pointer
+  always_comb begin
+    if ((offer & prio_r & ~ready) != '0) begin
+      prio_nxt = prio_r;
+    end else begin
+      prio_nxt = {prio_r[NUM_SOURCES-2:0], prio_r[NUM_SOURCES-1]};
+    end
+  end
 
   // Queue head
   assign head_valid = count_r != '0;
@@ -195,8 +249,8 @@ module cws_writeback
   // Queue pointers
   always_comb begin
     head_nxt  = pop ? head_r + 1'b1 : head_r;
-    tail_nxt  = tail_r + VQ_PTR_W'(sfu_push) + VQ_PTR_W'(lsu_push);
-    count_nxt = count_r + VQ_COUNT_W'(sfu_push) + VQ_COUNT_W'(lsu_push) - VQ_COUNT_W'(pop);
+    tail_nxt  = tail_r + VQ_PTR_W'(push_count);
+    count_nxt = count_r + push_count - VQ_COUNT_W'(pop);
   end
 
   // Head wait
@@ -225,15 +279,15 @@ module cws_writeback
   // Control registers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      fixed_r      <= '0;
-      vq_r         <= '0;
-      head_r       <= '0;
-      tail_r       <= '0;
-      count_r      <= '0;
-      prefer_lsu_r <= 1'b0;
-      wait_r       <= '0;
-      flight_r     <= '0;
-      quiet_r      <= '1;
+      fixed_r  <= '0;
+      vq_r     <= '0;
+      head_r   <= '0;
+      tail_r   <= '0;
+      count_r  <= '0;
+      prio_r   <= NUM_SOURCES'(1 << SRC_SFU);
+      wait_r   <= '0;
+      flight_r <= '0;
+      quiet_r  <= '1;
     end else begin
       fixed_r.valid <= i_booking.valid;
       fixed_r.warp  <= i_booking.warp;
@@ -244,17 +298,16 @@ module cws_writeback
       head_r        <= head_nxt;
       tail_r        <= tail_nxt;
       count_r       <= count_nxt;
-      prefer_lsu_r  <= !prefer_lsu_r;
+      prio_r        <= prio_nxt;
       wait_r        <= wait_nxt;
       flight_r      <= flight_nxt;
       for (int w = 0; w < NUM_WARPS; w++) begin
         quiet_r[w] <= flight_nxt[w] == '0;
       end
-      if (sfu_push) begin
-        vq_r[sfu_slot] <= sfu_entry;
-      end
-      if (lsu_push) begin
-        vq_r[lsu_slot] <= lsu_entry;
+      for (int s = 0; s < NUM_SOURCES; s++) begin
+        if (push[s]) begin
+          vq_r[slot[s]] <= source_entry[s];
+        end
       end
     end
   end
@@ -267,11 +320,10 @@ module cws_writeback
     if (i_booking.valid) begin
       fixed_data_r <= i_booking.fma ? i_fma_result_data : i_alu_result_data;
     end
-    if (sfu_push) begin
-      vq_data_r[sfu_slot] <= i_sfu_result_data;
-    end
-    if (lsu_push) begin
-      vq_data_r[lsu_slot] <= i_lsu_result_data;
+    for (int s = 0; s < NUM_SOURCES; s++) begin
+      if (push[s]) begin
+        vq_data_r[slot[s]] <= source_data[s];
+      end
     end
   end
 
@@ -305,10 +357,12 @@ module cws_writeback
   assign o_var_write_bank     = head.bank;
   assign o_starve_valid       = head_valid && head.dst_en && (wait_r == WAIT_W'(STARVE_LIMIT));
   assign o_starve_bank        = head.bank;
-  assign o_lsu_done_valid     = pop && head.lsu;
+  assign o_lsu_done_valid     = pop && (head.source == SRC_W'(SRC_LSU));
   assign o_lsu_done_warp      = head.warp;
-  assign o_sfu_done_valid     = pop && !head.lsu;
+  assign o_sfu_done_valid     = pop && (head.source == SRC_W'(SRC_SFU));
   assign o_sfu_done_warp      = head.warp;
+  assign o_mma_done_valid     = pop && (head.source == SRC_W'(SRC_MMA));
+  assign o_mma_done_warp      = head.warp;
   assign o_warp_quiet         = quiet_r;
 
   // Assertions
@@ -340,8 +394,15 @@ module cws_writeback
 
   a_queue_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (VQ_COUNT_W + 1)'(count_r) + (VQ_COUNT_W + 1)'(sfu_push) + (VQ_COUNT_W + 1)'(lsu_push)
+      (VQ_COUNT_W + 1)'(count_r) + (VQ_COUNT_W + 1)'(push_count)
       <= (VQ_COUNT_W + 1)'(VQ_DEPTH));
+
+  a_prio_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot(prio_r));
+
+  a_source_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      head_valid |-> head.source < SRC_W'(NUM_SOURCES));
 
   a_queue_pointers :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -405,6 +466,34 @@ module cws_writeback
       i_lsu_result_valid && (i_lsu_result === $past(
       i_lsu_result
   )));
+
+  a_mma_result_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_mma_result_valid && !o_mma_result_ready |=>
+      i_mma_result_valid && (i_mma_result === $past(
+      i_mma_result
+  )));
+
+  // Result queue fairness
+  // A result that waits counts the cycles of its wait that start with a
+  // free entry. The pointer reaches its source within two of them and it is
+  // taken in the third.
+  for (genvar s = 0; s < NUM_SOURCES; s++) begin : g_source_check
+    logic [1:0] passed_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || !offer[s] || push[s]) begin
+        passed_r <= '0;
+      end else if ((count_r != VQ_COUNT_W'(VQ_DEPTH)) && (passed_r != 2'd3)) begin
+        passed_r <= passed_r + 1'b1;
+      end
+    end
+
+    a_result_fair :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        offer[s] && (count_r != VQ_COUNT_W'(VQ_DEPTH)) && (passed_r == 2'd2) |-> push[s])
+    else $error("cws_writeback: result source %0d passed over in three cycles with room", s);
+  end
 
   for (genvar w = 0; w < NUM_WARPS; w++) begin : g_warp_check
     a_flight_underflow :

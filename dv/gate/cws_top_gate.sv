@@ -62,6 +62,16 @@ module cws_top
     input  vres_t     i_lsu_result,
     input  row_data_t i_lsu_result_data,
 
+    // MMA port
+    output logic      o_mma_valid,
+    input  logic      i_mma_ready,
+    output disp_t     o_mma,
+    output operands_t o_mma_operands,
+    input  logic      i_mma_result_valid,
+    output logic      o_mma_result_ready,
+    input  vres_t     i_mma_result,
+    input  row_data_t i_mma_result_data,
+
     // APB4 slave
     input  logic                  i_psel,
     input  logic                  i_penable,
@@ -126,6 +136,14 @@ module cws_top
       .o_lsu_result_ready(o_lsu_result_ready),
       .i_lsu_result(i_lsu_result),
       .i_lsu_result_data(i_lsu_result_data),
+      .o_mma_valid(o_mma_valid),
+      .i_mma_ready(i_mma_ready),
+      .o_mma(o_mma),
+      .o_mma_operands(o_mma_operands),
+      .i_mma_result_valid(i_mma_result_valid),
+      .o_mma_result_ready(o_mma_result_ready),
+      .i_mma_result(i_mma_result),
+      .i_mma_result_data(i_mma_result_data),
       .i_psel(i_psel),
       .i_penable(i_penable),
       .i_pwrite(i_pwrite),
