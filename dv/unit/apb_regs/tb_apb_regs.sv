@@ -75,6 +75,7 @@ module tb_apb_regs;
       .i_fault_pc          (fault_pc),
       .i_fault_cause       (fault_cause),
       .i_issue_valid       (issue_valid),
+      .i_read_valid        ('0),
       .i_stall_valid       (stall_valid),
       .i_stall_cause       (stall_cause)
   );
