@@ -204,27 +204,46 @@ task automatic wait_mma_offer(int w, int unsigned pc, output longint at);
 endtask
 
 // Register rows read for operands over one run of MMA pairs
-task automatic pair_reads(cws_program full, int unsigned first_pc, int pairs, bit wait_dispatch,
-                          int expected, string phase);
+// The first of a pair reads its three rows. The second reads only its C
+// when it issues at or after the first's dispatch cycle, and all three when
+// it issues before and so takes another collector. The gated run holds the
+// second in the front end until the first is offered, so every pair must
+// read four rows. The other run sends the pairs freely, and the expected
+// count follows from the issue and dispatch cycles seen.
+task automatic pair_reads(cws_program full, int unsigned first_pc, int pairs, bit gated,
+                          string phase);
   logic [31:0] reads, issues;
-  longint at;
+  longint at, first_offer, second_issue;
+  int expected = 0;
+  int split = 0;
   apb_write(ADDR_COUNTER_CTRL, 1);
   for (int k = 0; k < pairs; k++) begin
     int unsigned pc = first_pc + 2 * k;
-    // Hold the second of the pair in the front end until the first is offered
-    if (wait_dispatch) begin
+    if (gated) begin
       fe.set_program(0, program_head(full, 0, pc + 1));
       wait_mma_offer(0, pc, at);
     end
     fe.set_program(0, program_head(full, 0, pc + 2));
-    if (wait_dispatch) wait_traced(0, pc + 1);
+    if (gated) wait_traced(0, pc + 1);
   end
   wait_mma_offer(0, first_pc + 2 * pairs - 1, at);
   wait_quiet();
   apb_read(ADDR_READ_COUNT, reads);
   apb_read(ADDR_ISSUE_COUNT, issues);
-  $display("INFO mma pairs, %s: READ_COUNT %0d ISSUE_COUNT %0d for %0d pairs", phase, reads, issues,
-           pairs);
+  for (int k = 0; k < pairs; k++) begin
+    int unsigned pc = first_pc + 2 * k;
+    first_offer  = mark_cycle(mma_offer_marks, 0, pc);
+    second_issue = mark_cycle(trace_marks, 0, pc + 1);
+    if (second_issue >= first_offer) expected += 4;
+    else begin
+      expected += 6;
+      split++;
+    end
+    $display("INFO mma pairs, %s: first issued in %0d and offered in %0d, second issued in %0d",
+             phase, mark_cycle(trace_marks, 0, pc), first_offer, second_issue);
+  end
+  $display("INFO mma pairs, %s: READ_COUNT %0d ISSUE_COUNT %0d for %0d pairs, %0d of them in two collectors",
+           phase, reads, issues, pairs, split);
   if (reads !== 32'(expected) || issues !== 32'(2 * pairs))
     fail($sformatf(
          "mma pairs, %s: READ_COUNT %0d and ISSUE_COUNT %0d for %0d pairs, expected %0d and %0d",
@@ -235,18 +254,23 @@ task automatic pair_reads(cws_program full, int unsigned first_pc, int pairs, bi
          expected,
          2 * pairs
          ));
+  if (gated && split > 0)
+    fail($sformatf("mma pairs, %s: %0d second MMAs issued before the first's dispatch", phase, split));
+  if (!gated && split == 0)
+    fail($sformatf("mma pairs, %s: every second MMA issued after the first's dispatch, test meant some before",
+                   phase));
 endtask
 
-// MMA pairs with reuse on A and B. The second of a pair issued once the
-// first is dispatched takes its collector and reads only its C, so a pair
-// reads four rows. Issued back to back, it takes another collector and a
-// pair reads six.
+// MMA pairs with reuse on A and B, first held apart so that every pair
+// reads four rows, then sent freely. In the free run the C of the first and
+// third pairs sits in the bank of their B (R8), so their first MMA is
+// dispatched a cycle late and the second issues before it.
 localparam int REUSE_PAIRS = 4;
 
 task automatic test_mma_pair_reuse();
   cws_builder b = new();
   cws_program full;
-  int unsigned setup_end, gated, back_to_back, tail;
+  int unsigned setup_end, gated, free_run;
   int count;
   status_watch = 1'b1;
   start_clean();
@@ -258,12 +282,11 @@ task automatic test_mma_pair_reuse();
     void'(b.mma(mma_op(0, k % 2, 1, k / 2 % 2), 12 + 2 * k, 8, 9, 10, 3'b011));
     void'(b.mma(mma_op(MMA_SLICE_COUNT - 1, k % 2, 1, k / 2 % 2), 13 + 2 * k, 8, 9, 11));
   end
-  back_to_back = b.pc;
+  free_run = b.pc;
   for (int k = 0; k < REUSE_PAIRS; k++) begin
     void'(b.mma(mma_op(0, 1, k % 2, 1), 20 + 2 * k, 9, 8, 12 + 2 * k, 3'b011));
     void'(b.mma(mma_op(MMA_SLICE_COUNT - 1, 1, k % 2, 1), 21 + 2 * k, 9, 8, 13 + 2 * k));
   end
-  tail = b.pc;
   b.dump_and_exit(1, 0, 28);
   count = int'(b.pc);
   full = b.prog;
@@ -274,8 +297,8 @@ task automatic test_mma_pair_reuse();
   wait_launch_sent(0);
   wait_traced(0, setup_end - 1);
   wait_quiet();
-  pair_reads(full, gated, REUSE_PAIRS, 1, 4 * REUSE_PAIRS, "second after the first's dispatch");
-  pair_reads(full, back_to_back, REUSE_PAIRS, 0, 6 * REUSE_PAIRS, "back to back");
+  pair_reads(full, gated, REUSE_PAIRS, 1, "second held until the first's dispatch");
+  pair_reads(full, free_run, REUSE_PAIRS, 0, "pairs sent freely");
   fe.set_program(0, full);
   final_checks();
   expect_issued(0, count);
