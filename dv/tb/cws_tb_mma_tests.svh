@@ -440,19 +440,23 @@ task automatic cap_phase(int first, int second, int cycles, int alu_ops);
   longint start, stall_end, window, alu_issued, block_issued;
   longint issued_before[NUM_WARPS];
   int empty_blocks = 0;
-  stall_end = cycle + cycles;
-  stall_unit(first, stall_end);
-  stall_unit(second, stall_end);
-  for (int w = 4; w < NUM_WARPS; w++) launch(w, perf_kernel(w, 0, alu_ops));
+  stall_unit(first, HOLD);
+  stall_unit(second, HOLD);
   launch(0, var_unit_work(0, first, 30));
   launch(1, var_unit_work(1, first, 30));
   start = cycle;
   while (coll_held[first] < UNIT_COLL_CAP)
-    wait_limit(start, cycles / 2, $sformatf("%s micro-ops never reached their cap", VAR_NAME[first]));
+    wait_limit(start, 3000, $sformatf("%s micro-ops never reached their cap", VAR_NAME[first]));
   launch(2, var_unit_work(2, second, 30));
   launch(3, var_unit_work(3, second, 30));
+  for (int w = 4; w < NUM_WARPS; w++) launch(w, perf_kernel(w, 0, alu_ops));
   while (coll_held_sum < VAR_COLL_CAP)
-    wait_limit(start, cycles / 2, "SFU, LSU and MMA micro-ops never reached the cap of all three");
+    wait_limit(start, 3000, "SFU, LSU and MMA micro-ops never reached the cap of all three");
+
+  // The two ports refuse for the given number of cycles from here
+  stall_end = cycle + cycles;
+  stall_unit(first, stall_end);
+  stall_unit(second, stall_end);
   $display("INFO caps, %s then %s: collectors held %0d %0d %0d from cycle %0d", VAR_NAME[first],
            VAR_NAME[second], coll_held[VAR_SFU], coll_held[VAR_LSU], coll_held[VAR_MMA], cycle);
 
@@ -492,8 +496,8 @@ task automatic test_caps();
   // Round-robin, so the youngest ALU warps get turns too
   apb_write(ADDR_POLICY, 1);
   cap_phase(VAR_SFU, VAR_LSU, 2000, 300);
-  cap_phase(VAR_LSU, VAR_MMA, 800, 120);
-  cap_phase(VAR_MMA, VAR_SFU, 800, 120);
+  cap_phase(VAR_LSU, VAR_MMA, 600, 120);
+  cap_phase(VAR_MMA, VAR_SFU, 600, 120);
   final_checks();
 endtask
 
@@ -512,8 +516,8 @@ task automatic test_result_fairness();
   start_clean();
   for (int w = 0; w < 12; w++) begin
     cws_builder b = new();
+    // No SFU in the set-up, because SFU results are held
     prologue(b, w, 8);
-    mma_rows(b, 8, 4, w, 7);
     for (int i = 0; i < 48; i++) begin
       int dst = (i % 6 == 5) ? 12 + i % 4 : -1;
       case (w % 3)
@@ -522,7 +526,7 @@ task automatic test_result_fairness();
           if (dst >= 0) void'(b.load(dst, 1, 32 * (i % 8)));
           else void'(b.store(1, 2 + i % 6, 32 * (i % 8)));
         end
-        default: void'(b.mma(mma_op(i % MMA_SLICE_COUNT), dst, 8 + i % 4, 9 + i % 3, 10));
+        default: void'(b.mma(mma_op(i % MMA_SLICE_COUNT), dst, 2 + i % 4, 3 + i % 3, 7));
       endcase
     end
     b.dump_and_exit(1, 0, 16);
