@@ -16,25 +16,27 @@ timeout_s=${TEST_TIMEOUT:-1200}
 
 known_file=dv/tests/known_issues.txt
 lsu_list=rtl/cws_lsu.f
+declare -A unit_lists=([lsu]=$lsu_list [mma]=rtl/cws_mma.f)
 
 # Builds: folder, simulator run (sim or -), top, file lists, test list,
-# defines and Verilator options. The unit's proof checkers are bound into
-# its standalone builds. The list "lsu" is the
-# unit's list less the files that the issue stage's list already holds, so
-# no package is read twice. A known issue of an attached build is listed as
-# attached/NAME. The unit's cover points sit in generate loops, so its
-# builds keep every instance's counts apart. Options that start with -- go to
-# Verilator only.
+# defines and Verilator options. The units' proof checkers are bound into
+# every build of the unit. The list "lsu" or "mma" is the unit's list less
+# the files that the issue stage's list already holds, so no package is
+# read twice. A known issue of an attached build is listed as
+# attached/NAME. The units' cover points sit in generate loops, so their
+# standalone builds keep every instance's counts apart. Options that
+# start with -- go to Verilator only.
 lsu_flags=--coverage-per-instance
 lsu_sva=formal/cws_lsu_sva.f,formal/cws_lsu_split_sva.f
 mma_flags=--coverage-per-instance
+attach_lists=lsu,mma,formal/cws_sva.f,$lsu_sva,formal/cws_mma_sva.f,dv/attach/files.f,dv/tb/files.f
 builds=(
   "stack sim tb_top rtl/cws_stack.f,formal/cws_sva.f,dv/tb/files.f dv/tests/tests.txt"
   "barrier sim tb_top rtl/cws_barrier.f,formal/cws_sva.f,dv/tb/files.f dv/tests/tests_barrier.txt +define+CWS_DIV_BARRIER"
   "lsu/full sim tb_lsu $lsu_list,$lsu_sva,dv/lsu/files.f dv/lsu/tests.txt $lsu_flags"
   "lsu/proof sim tb_lsu $lsu_list,$lsu_sva,dv/lsu/files.f dv/lsu/tests_proof.txt $lsu_flags +define+CWS_SIZE_PROOF"
-  "lsu/attached-stack - tb_top rtl/cws_stack.f,lsu,formal/cws_sva.f,dv/lsu/attach.f,dv/tb/files.f dv/lsu/tests_attached.txt +define+CWS_TB_LSU_ATTACHED"
-  "lsu/attached-barrier - tb_top rtl/cws_barrier.f,lsu,formal/cws_sva.f,dv/lsu/attach.f,dv/tb/files.f dv/lsu/tests_attached_barrier.txt +define+CWS_TB_LSU_ATTACHED +define+CWS_DIV_BARRIER"
+  "attached-stack - tb_top rtl/cws_stack.f,$attach_lists dv/attach/tests_stack.txt +define+CWS_TB_ATTACHED"
+  "attached-barrier - tb_top rtl/cws_barrier.f,$attach_lists dv/attach/tests_barrier.txt +define+CWS_TB_ATTACHED +define+CWS_DIV_BARRIER"
   "mma/full sim tb_mma rtl/cws_mma.f,formal/cws_mma_sva.f,dv/mma/files.f dv/mma/tests.txt $mma_flags"
   "mma/layout sim tb_mma rtl/cws_mma.f,formal/cws_mma_sva.f,dv/mma/files.f dv/mma/tests_layout.txt $mma_flags +define+CWS_SIZE_LAYOUT"
 )
@@ -56,7 +58,7 @@ unit_groups() {
   esac
 }
 
-rm -rf "$out/results" "$out/logs" "$out/units" "$out/stack" "$out/barrier" "$out/lsu" "$out/mma" "$out/jobs.txt"
+rm -rf "$out/results" "$out/logs" "$out/units" "$out/stack" "$out/barrier" "$out/lsu" "$out/mma" "$out/attached-stack" "$out/attached-barrier" "$out/jobs.txt"
 mkdir -p "$out/results" "$out/units/logs" "$out/units/data" "$out/lsu/units/logs" "$out/lsu/units/data"
 : >"$out/lsu/units/jobs.txt"
 
@@ -133,12 +135,13 @@ for build_line in "${builds[@]}"; do
   ok=1
   IFS=, read -ra parts <<<"$lists"
   for list in "${parts[@]}"; do
-    if [[ $list == lsu ]]; then
-      if [[ -f ${parts[0]} && -f $lsu_list ]]; then
-        grep -vxF -f "${parts[0]}" "$lsu_list" >"$dir/lsu.f"
-        list=$dir/lsu.f
+    if [[ -n ${unit_lists[$list]:-} ]]; then
+      unit_list=${unit_lists[$list]}
+      if [[ -f ${parts[0]} && -f $unit_list ]]; then
+        grep -vxF -f "${parts[0]}" "$unit_list" >"$dir/$list.f"
+        list=$dir/$list.f
       else
-        list=$lsu_list
+        list=$unit_list
       fi
     elif [[ $list == \[*\] ]]; then
       list=${list:1:-1}
@@ -155,7 +158,7 @@ for build_line in "${builds[@]}"; do
   ((ok && ${#tests[@]})) || continue
 
   key_prefix=
-  [[ $folder == */attached-* ]] && key_prefix=attached/
+  [[ $folder == attached-* ]] && key_prefix=attached/
   first_run=${#r_name[@]}
   for test in "${tests[@]}"; do
     read -r name seed <<<"$test"

@@ -126,9 +126,9 @@ module tb_top;
       .o_trace           (trace)
   );
 
-  // LSU port model: the real load-store unit in the attached build
-`ifdef CWS_TB_LSU_ATTACHED
-  `include "cws_tb_lsu_attach.svh"
+  // Real load-store and MMA units in the attached build
+`ifdef CWS_TB_ATTACHED
+  `include "cws_tb_attach.svh"
   typedef cws_lsu_attached_port lsu_port_t;
 `else
   typedef cws_var_port lsu_port_t;
@@ -974,6 +974,9 @@ module tb_top;
   `include "cws_tb_tests.svh"
   `include "cws_tb_barrier_tests.svh"
   `include "cws_tb_status_tests.svh"
+`ifdef CWS_TB_ATTACHED
+  `include "cws_tb_attach_tests.svh"
+`endif
 
   // Test selection
   initial begin
