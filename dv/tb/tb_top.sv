@@ -332,11 +332,10 @@ module tb_top;
            op.uop.dst,
            op.mask
            ));
-    // The MMA port gets whole rows, the other ports the active lanes
+    // Every port gets whole rows, inactive lanes included
     for (int i = 0; i < NUM_SRCS; i++) begin
       for (int l = 0; l < NUM_LANES; l++) begin
-        if ((op.mask[l] || unit == UNIT_MMA) && op.opknown[i][l] && ops[i][l] !== op.opval[i][l])
-        begin
+        if (op.opknown[i][l] && ops[i][l] !== op.opval[i][l]) begin
           fail($sformatf(
                "dispatch: warp %0d pc %0d source %0d (R%0d) lane %0d is %08h, expected %08h",
                w,
@@ -1145,7 +1144,7 @@ module tb_top;
       paddr[APB_ADDR_W-1:2], 2'b00
     })
       ADDR_ID, ADDR_CONFIG, ADDR_WARP_STATUS, ADDR_FAULT_PC, ADDR_FAULT_COUNT, ADDR_CYCLE_COUNT,
-          ADDR_ISSUE_COUNT:
+          ADDR_ISSUE_COUNT, ADDR_READ_COUNT:
       apb_read_only = 1'b1;
       ADDR_POLICY, ADDR_LAUNCH_PC, ADDR_LAUNCH_MASK, ADDR_LAUNCH_CFG, ADDR_LAUNCH_ALLOC,
           ADDR_LAUNCH_CMD, ADDR_LAUNCH_ERR, ADDR_FAULT_STATUS, ADDR_COUNTER_CTRL:
