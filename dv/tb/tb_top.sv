@@ -142,9 +142,9 @@ module tb_top;
       .o_trace           (trace)
   );
 
-  // LSU port model: the real load-store unit in the attached build
-`ifdef CWS_TB_LSU_ATTACHED
-  `include "cws_tb_lsu_attach.svh"
+  // Real load-store and MMA units in the attached build
+`ifdef CWS_TB_ATTACHED
+  `include "cws_tb_attach.svh"
   typedef cws_lsu_attached_port lsu_port_t;
 `else
   typedef cws_var_port lsu_port_t;
@@ -152,7 +152,6 @@ module tb_top;
 
   // MMA port model: the real matrix-multiply-accumulate unit in the attached build
 `ifdef CWS_TB_ATTACHED
-  `include "cws_tb_attach.svh"
   typedef cws_mma_attached_port mma_port_t;
 `else
   typedef cws_mma_model_port mma_port_t;
@@ -1051,6 +1050,9 @@ module tb_top;
   `include "cws_tb_barrier_tests.svh"
   `include "cws_tb_status_tests.svh"
   `include "cws_tb_mma_tests.svh"
+`ifdef CWS_TB_ATTACHED
+  `include "cws_tb_attach_tests.svh"
+`endif
 
   // Test selection
   initial begin
