@@ -98,10 +98,15 @@ Units
    * - ``cws_div_stack``
      - The stack build's divergence unit.
    * - ``cws_div_barrier``
-     - The barrier build's divergence unit: per-thread states, convergence
-       barriers, the regroup sequencer and the slot count.
+     - The barrier build's divergence unit: per-thread states, pcs and
+       convergence barriers, the accept, the answer port and the slot
+       count.
+   * - ``cws_div_barrier_release``
+     - The barrier build's release stage: pc merge and the check of every
+       named barrier.
    * - ``cws_div_barrier_elect``
-     - The barrier build's group election in three pipelined steps.
+     - The barrier build's arrival and group election in three pipelined
+       stages.
    * - ``cws_apb_regs``
      - The APB4 register block. Its parameter ``COUNTER_W`` (32 by default)
        sets the width of the fault, cycle, issue and stall counters, which
@@ -397,9 +402,10 @@ Divergence, barrier build
 -------------------------
 
 Every thread of a warp has its own pc and state. We keep the states as one
-mask per state in flops, so a state change is a few mask operations, and the
-pcs and barrier masks in two RAMs. The masks of one warp are disjoint and
-together equal its live mask, and an exited thread is simply not live.
+mask per state, the thread pcs and the barrier masks all in flops, so a
+state change is a few mask operations and every warp's row can be read in
+any cycle. The masks of one warp are disjoint and together equal its live
+mask, and an exited thread is simply not live.
 
 .. list-table::
    :header-rows: 1
@@ -435,36 +441,46 @@ together equal its live mask, and an exited thread is simply not live.
    * - ``slots_r``
      - 7
      - Issue slots since the election, saturating at 64
+   * - ``bar_mask_r``
+     - 16 x ``NUM_LANES``
+     - The mask of each convergence barrier
+   * - ``pc_r``
+     - 32 x ``NUM_LANES``
+     - The pc of each thread that is not active
 
-.. list-table::
-   :header-rows: 1
+The thread pcs and barrier masks are not reset. We read a barrier mask only
+while its valid bit is set and use a pc only for a thread that is not
+active. A pc is written whenever its thread leaves the running group and a
+mask at every BSSY, so both values were written since the launch.
 
-   * - RAM
-     - Rows x bits
-     - Full size
-     - Layout size
-   * - Barrier masks, row ``{warp, barrier}``
-     - ``NUM_WARPS`` x 16 x ``NUM_LANES``
-     - 256 x 32, one ``fakeram7_256x32``
-     - 128 x 16, flops
-   * - Thread pcs, one row per warp
-     - ``NUM_WARPS`` x (32 x ``NUM_LANES``)
-     - 16 x 1,024, four ``fakeram7_64x256`` side by side
-     - 8 x 512, flops
+Requests and answers
+~~~~~~~~~~~~~~~~~~~~
 
-The pc RAM at full size uses 16 of the 64 macro rows. Neither RAM is reset.
-We read a barrier mask only while its valid bit is set and compare a pc only
-for a thread that is not active. A pc is written whenever its thread leaves
-the running group and a mask at every BSSY, so both values were written
-since the launch.
+A warp has at most one control micro-op in the unit, because dispatch sends
+a control micro-op only when nothing else of its warp is in a collector and
+the front end fetches nothing of the warp until the answer. The unit
+therefore works on many warps at once without any hazard between them. A
+request reads only its own warp's state, a later request of another warp
+never reads it, and the warp's own next request comes only after the
+answer. So no warp's outcome depends on another warp's timing.
 
-A uniform BRA, a BSSY on a barrier that is not valid and an EXIT of the last
-live threads answer in the cycle after the accept. A BSSY on a valid barrier
-reads the barrier's mask for the clash check and answers a cycle later. Every
-other request, and a BRA or BSSY that yields, runs the regroup sequencer,
-which handles one warp at a time and holds the port's ready low. The macros
-have no write mask, so saving the ending group's pcs is a read-modify-write
-of the warp's row.
+A uniform BRA, a BSSY on a barrier that is not valid, an EXIT of the last
+live threads, an unknown opcode and the first control micro-op of an empty
+launch are decided in the cycle of the accept and answered in the next
+cycle. The BSSY sets its valid bit and writes its mask in that cycle, and
+the last EXIT clears the warp's live and active masks. Every other request enters the
+regroup pipeline: a divergent BRA, BSYNC, BAR, an EXIT that leaves live
+threads, a BRA or BSSY that yields, and a BSSY on a valid barrier, which
+needs the barrier's mask for the clash check.
+
+Regroup pipeline
+~~~~~~~~~~~~~~~~
+
+The pipeline has four stages of one cycle after the accept, and each stage
+holds one request. Every request passes all four and is answered five
+cycles after its accept, one more when its answer is held at the port as
+described below. The warp's new state is written in the cycle in which
+stage 4 registers the answer.
 
 .. list-table::
    :header-rows: 1
@@ -472,66 +488,145 @@ of the warp's row.
 
    * - Cycle
      - Work
-   * - 0
-     - The request's effect on the warp is applied to a copy of its state in
-       working registers. The named barriers (those with a parked thread) are
-       found, threads parked at a named barrier that is not valid become
-       ready at once, and the warp's pc row is read.
-   * - 1
-     - The ending group's new pcs are merged into the row and written back,
-       and the lanes of the merged row away from the yield pc are marked.
-       The first named barrier's mask is read.
-   * - 2
-     - The row is read again for the election and stays at the RAM output.
-       The next mask is read, and the mask read in the cycle before is
-       checked. A barrier whose live members are all parked at it releases
-       its threads.
-   * - 3 to R + 1
-     - One mask read and one check per cycle, R being the number of named
-       valid barriers.
-   * - C
+   * - 0, accept
+     - The request's effect on the warp is applied to a copy of the warp's
+       state, which enters the first stage: the group's threads become
+       ready, parked or CTA-waiting, or leave the live mask. The copy also
+       holds the previously elected thread, the yield flag, and which lanes
+       get a new pc and which pc.
+   * - 1, release
+     - The warp's pc row and its 16 barrier masks are read from the flops.
+       Lanes of the ending group get their new pcs, the merged row is
+       written back and registered, and the lanes of the merged row away
+       from the yield pc are marked. Every barrier with a parked thread is
+       checked at once: it releases when it is not valid or when no live
+       member of its mask is away from it. A BSSY on a valid barrier does
+       its clash check here and writes its mask when there is no clash.
+   * - 2, select
      - With no ready thread, the warp arrives at its CTA barrier if every
-       live thread waits there, and otherwise faults with
-       ``FAULT_DEADLOCK``. The election's candidate step runs. C is 2 with
-       no mask to read and R + 2 otherwise.
-   * - C + 1
-     - The pick step finds the elected thread and its pc.
-   * - C + 2
-     - The group step forms the group, the warp's state is written back and
-       the answer is registered.
+       live thread waits there, and otherwise the request ends in
+       ``FAULT_DEADLOCK``. The election's candidate step runs.
+   * - 3, pick
+     - The first candidate is found with a log-depth priority encoder and
+       its pc is taken out of the merged row.
+   * - 4, group
+     - Every lane of the pool is compared with that pc. The warp's state is
+       written and the answer is registered.
 
-The answer is therefore valid 5 cycles after the accept with no named valid
-barrier and R + 5 cycles with R of them, so 21 cycles with all 16. A yield at
-a BSSY on a valid barrier adds the cycle of the mask read, and the bound is
-22 cycles. The release checks are independent of each other, because a
-release makes no thread parked, so they pipeline without any hazard. A
-deadlock is answered in cycle C + 1 and changes nothing, because the working
-copy is dropped.
+A request that does not regroup (a BSSY on a valid barrier that does not
+yield, or one that clashes) and a deadlock pass the later stages without
+an election and write no state, so a fault changes nothing. The pcs written
+in the release stage belong to the ending group's threads, which stay
+active after a fault, and the pc of an active thread is not kept.
 
-The election runs in ``cws_div_barrier_elect`` in three steps of one cycle.
-The candidate step keeps only the ready threads away from the yield pc when
-there are any, and then only the candidates after the previously elected
-thread when there are any. The lanes away from the yield pc were marked in
-cycle 1 from the merged row, so this step compares no pc. The pick step
-takes the first remaining candidate with a log-depth priority encoder and
-muxes its pc out of the row held at the RAM output, and the group step
-compares every lane with that pc. Two priority levels in place of a rotator
-give the wrap-around order. For example, with ready threads 2, 9 and 20 and
-thread 9 elected last, thread 20 is elected, and with thread 20 elected
-last, thread 2 is.
+A release can only follow a BSYNC, which adds parked threads, or an EXIT,
+which removes live members. A divergent BRA, BAR and a yield leave every
+barrier blocked, because their threads stay live and do not park. We check
+all 16 barriers in every release stage anyway, because with the masks in
+flops the check costs 16 reductions of ``NUM_LANES`` bits and a single path
+for every request keeps the latency fixed. The checks are independent of
+each other, since a release makes no thread parked.
+
+The election reads the row from its stage register, so the row passes
+through stages 2 to 4 with its request. The candidate step keeps only the
+ready threads away from the yield pc when there are any, and then only the
+candidates after the previously elected thread when there are any. Two
+priority levels in place of a rotator give the wrap-around order. For
+example, with ready threads 2, 9 and 20 and thread 9 elected last, thread
+20 is elected, and with thread 20 elected last, thread 2 is.
 
 The slot count of a warp counts its issued micro-ops and restarts at each
 election. A non-divergent BRA or a BSSY that does not fault yields when the
-count has reached 64, which sends the group through the sequencer with the
+count has reached 64, which sends the group through the pipeline with the
 yield pc.
 
-Synthesized alone at full size on the slow corner, the unit meets 2.5 ns
-with about 400 ps to spare. Its worst paths run from the request port (the
-warp number selects the warp's state) into the per-warp registers, and the
-worst internal path is the candidate step of the election, at about 500 ps
-of slack. The election is split into three steps because the pc compares,
-the priority encoder and the pc mux together leave almost no slack in one
-cycle.
+Answer port
+~~~~~~~~~~~
+
+There is one answer per cycle. An answer decided at the accept and the
+answer of a request leaving stage 4 can fall in the same cycle, when the
+quick request was accepted four cycles after the regroup. The quick answer
+then goes out, because its timing is fixed by the specification, and the
+regroup's answer waits one cycle in a hold register. While the hold
+register is full the port's ready is low, so no quick answer can arrive,
+and the held answer goes out first. A regroup answer that leaves stage 4
+in that cycle takes the hold register in its turn.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Figure
+     - Value
+   * - Accept interval
+     - One request in every cycle in which no answer is held
+   * - Answer latency, quick request
+     - 1 cycle
+   * - Answer latency, regroup pipeline
+     - 5 cycles, or 6 when held, so 6 at worst
+   * - Ready low in a row
+     - At most 4 cycles, after an answer was held
+
+Ready is low only while an answer is held. The hold register fills only
+when a quick request is accepted exactly four cycles after a regroup, and
+it stays full while regroups accepted back to back keep arriving from
+stage 4. No request is accepted while it is full, so it empties within four
+cycles. Assertions check the latency of every request against 6 cycles and
+that ready is never low for more than 4 cycles in a row. The warp's state
+is written when its request leaves stage 4, so when its answer is held the
+active mask changes one cycle before the answer. The warp has nothing to
+issue in that cycle.
+
+Cross-warp cases
+~~~~~~~~~~~~~~~~
+
+Per-warp state is written by the accept (a quick BSSY, a last EXIT), by the
+release stage (barrier masks, pcs), by stage 4 (the new state), by a
+launch and by the issue count. Each writes only its own warp's rows, and by
+the rules above these are different warps in any one cycle, so all of them
+can write together.
+
+* Two requests are never accepted in one cycle, and the stages hold
+  requests of different warps. A BSSY of one warp that writes its barrier
+  mask while another warp's release stage reads masks touches a different
+  row.
+* Two warps of one CTA that arrive at the CTA barrier send their answers
+  in different cycles, in the order they leave stage 4, and the warp table
+  counts each arrival as its answer comes.
+* A launch never finds its warp in the pipeline, because the warp table
+  launches only an idle warp and a warp stays busy until its control
+  micro-op is resolved. Should it happen anyway, the launch drops the
+  warp's request from every stage and the hold register, so no stale
+  state is written over the new warp.
+* A reset clears every stage, the hold register and every warp's state.
+  Ready is low in reset and high in the first cycle after it.
+
+Area and timing
+~~~~~~~~~~~~~~~
+
+The thread pcs were in a single-port RAM read twice and written once per
+regroup, and the masks in another. One regroup per cycle needs one read
+and one write of a pc row in every cycle, and the platform offers only
+single-port macros. The pc RAM at full size was four ``fakeram7_64x256``
+macros with 16 of their 64 rows in use, about 6,070 um² in all, and its
+16,384 bits in flops take about 4,780 um² (0.29 um² a flop), plus a 16:1
+read multiplexer of 1,024 bits. The barrier masks' ``fakeram7_256x32``
+(344 um²) becomes 8,192 flops, about 2,390 um², which buys the check of
+every barrier in one stage and a fixed latency. With the RAM we would have
+to share its one port between the quick BSSY writes, the clash reads and
+up to 16 mask reads of an EXIT, with arbitration and a latency that depends
+on other warps' traffic. The stage registers add about 3,100 flops for the
+three copies of the row and about 1,700 for the rest. In all the unit
+grows by some 29,000 flops and loses five macros, about 8,500 um² of flops
+against 6,400 um² of macros.
+
+Each stage keeps to the logic depth of one of the old election steps. The
+accept cycle reads the warp's state through the request's warp number as
+before. The release stage has a 16:1 row multiplexer and either the
+merge and a 32-bit compare or the barrier reductions, side by side. The
+select stage has the arrival check and the candidate step, the pick stage
+the priority encoder and the pc multiplexer, and the group stage the
+compares and the write enables of the warp's state.
 
 Budgets
 -------
@@ -560,7 +655,15 @@ Budgets
    * - Flops at full size
      - About 25 k in collector slots, 17 k in write buffers, 12 k in port
        registers, 6 k in micro-op buffers and 5 k in result capture and
-       queues.
+       queues. The barrier build's divergence unit adds about 29 k for the
+       thread pcs, the barrier masks and its stage registers.
+   * - Divergence, barrier build
+     - The divergent kernel of ``perf_divergent`` has about eleven control
+       micro-ops in each loop iteration of about 31 issue slots, and about
+       seven of them regroup. At 0.90 issue per cycle that is about 0.3
+       requests and 0.2 regroups per cycle, against one request per cycle
+       that the unit takes. A regroup keeps its warp waiting four cycles
+       longer than a quick answer, which the other 15 warps cover.
    * - Writeback slots
      - ALU and FMA bookings can collide in mixed code. Dispatch then takes
        another ready collector. Neither performance target mixes the two.
