@@ -462,16 +462,27 @@ the front end fetches nothing of the warp until the answer. The unit
 therefore works on many warps at once without any hazard between them. A
 request reads only its own warp's state, a later request of another warp
 never reads it, and the warp's own next request comes only after the
-answer. So no warp's outcome depends on another warp's timing.
+answer. So no warp's outcome depends on another warp's timing. Assertions
+check that a request is never accepted, and a warp never launched, while
+the warp is in a stage, the hold register or the answer register.
 
-A uniform BRA, a BSSY on a barrier that is not valid, an EXIT of the last
+A quick request is decided in the cycle of the accept and answered in the
+next cycle. The quick requests are a uniform BRA and a BSSY on a barrier
+that is not valid, both with a slot count below 64, an EXIT of the last
 live threads, an unknown opcode and the first control micro-op of an empty
-launch are decided in the cycle of the accept and answered in the next
-cycle. The BSSY sets its valid bit and writes its mask in that cycle, and
-the last EXIT clears the warp's live and active masks. Every other request enters the
+launch. A BSSY on a barrier that is not valid sets the valid bit and writes
+the mask in the accept cycle whether or not it yields, and the last EXIT
+clears the warp's live and active masks. Every other request enters the
 regroup pipeline: a divergent BRA, BSYNC, BAR, an EXIT that leaves live
 threads, a BRA or BSSY that yields, and a BSSY on a valid barrier, which
-needs the barrier's mask for the clash check.
+needs the barrier's mask for the clash check. A yield is never a quick
+request, because it elects a new group.
+
+The pcs and barrier masks of a warp can change before its answer is sent
+(a BSSY's mask at the accept or in stage 1, the ending group's pcs in stage
+1), and its state masks change one cycle before a held answer. None of
+this is visible, because nothing of the warp issues until the answer and
+only its own requests read these values.
 
 Regroup pipeline
 ~~~~~~~~~~~~~~~~
@@ -493,10 +504,10 @@ stage 4 registers the answer.
        state, which enters the first stage: the group's threads become
        ready, parked or CTA-waiting, or leave the live mask. The copy also
        holds the previously elected thread, the yield flag, and which lanes
-       get a new pc and which pc.
+       get a new pc and which pc. The warp's pc row and its 16 barrier
+       masks are read through the request's warp number into stage 1.
    * - 1, release
-     - The warp's pc row and its 16 barrier masks are read from the flops.
-       Lanes of the ending group get their new pcs, the merged row is
+     - Lanes of the ending group get their new pcs, the merged row is
        written back and registered, and the lanes of the merged row away
        from the yield pc are marked. Every barrier with a parked thread is
        checked at once: it releases when it is not valid or when no live
@@ -505,13 +516,24 @@ stage 4 registers the answer.
    * - 2, select
      - With no ready thread, the warp arrives at its CTA barrier if every
        live thread waits there, and otherwise the request ends in
-       ``FAULT_DEADLOCK``. The election's candidate step runs.
+       ``FAULT_DEADLOCK``. The pool of the election is the ready threads,
+       or at an arrival the CTA-waiting threads. The election's candidate
+       step runs on the pool.
    * - 3, pick
      - The first candidate is found with a log-depth priority encoder and
        its pc is taken out of the merged row.
    * - 4, group
      - Every lane of the pool is compared with that pc. The warp's state is
-       written and the answer is registered.
+       written (active is the group, ready the rest of the pool, and at an
+       arrival no thread waits at the CTA barrier any more) and the answer
+       is registered.
+
+At an arrival the answer is ``DIV_BAR`` with the new group's pc, which the
+warp table keeps in the warp's pending event until the CTA barrier
+releases. For example, with thread 0 of a two-thread warp waiting at the
+CTA barrier at pc 21 and thread 0 elected last, a BAR of thread 1 at pc 30
+makes the pool threads 0 and 1, elects thread 1, and writes active {1} at
+pc 31 and ready {0}, and the warp resumes at 31 when the barrier releases.
 
 A request that does not regroup (a BSSY on a valid barrier that does not
 yield, or one that clashes) and a deadlock pass the later stages without
@@ -559,13 +581,16 @@ in that cycle takes the hold register in its turn.
    * - Figure
      - Value
    * - Accept interval
-     - One request in every cycle in which no answer is held
-   * - Answer latency, quick request
+     - One request in every cycle in which no answer is held, and at
+       least 5 in any 9 cycles with a request waiting
+   * - Answer latency from the accept, quick request
      - 1 cycle
-   * - Answer latency, regroup pipeline
+   * - Answer latency from the accept, regroup pipeline
      - 5 cycles, or 6 when held, so 6 at worst
-   * - Ready low in a row
+   * - Ready low in a row, out of reset
      - At most 4 cycles, after an answer was held
+   * - From valid to answer
+     - 10 cycles at worst (4 of ready low and 6)
 
 Ready is low only while an answer is held. The hold register fills only
 when a quick request is accepted exactly four cycles after a regroup, and
@@ -595,11 +620,12 @@ can write together.
   counts each arrival as its answer comes.
 * A launch never finds its warp in the pipeline, because the warp table
   launches only an idle warp and a warp stays busy until its control
-  micro-op is resolved. Should it happen anyway, the launch drops the
-  warp's request from every stage and the hold register, so no stale
-  state is written over the new warp.
-* A reset clears every stage, the hold register and every warp's state.
-  Ready is low in reset and high in the first cycle after it.
+  micro-op is resolved. Assertions check this for every stage, the hold
+  register and the answer register.
+* A reset clears every stage, the hold register, the answer register and
+  every warp's state. Ready is low in reset and high in the first cycle
+  after it. The assertion on the ready-low run does not count reset
+  cycles.
 
 Area and timing
 ~~~~~~~~~~~~~~~
@@ -607,26 +633,55 @@ Area and timing
 The thread pcs were in a single-port RAM read twice and written once per
 regroup, and the masks in another. One regroup per cycle needs one read
 and one write of a pc row in every cycle, and the platform offers only
-single-port macros. The pc RAM at full size was four ``fakeram7_64x256``
-macros with 16 of their 64 rows in use, about 6,070 um² in all, and its
-16,384 bits in flops take about 4,780 um² (0.29 um² a flop), plus a 16:1
-read multiplexer of 1,024 bits. The barrier masks' ``fakeram7_256x32``
-(344 um²) becomes 8,192 flops, about 2,390 um², which buys the check of
-every barrier in one stage and a fixed latency. With the RAM we would have
-to share its one port between the quick BSSY writes, the clash reads and
-up to 16 mask reads of an EXIT, with arbitration and a latency that depends
-on other warps' traffic. The stage registers add about 3,100 flops for the
-three copies of the row and about 1,700 for the rest. In all the unit
-grows by some 29,000 flops and loses five macros, about 8,500 um² of flops
-against 6,400 um² of macros.
+single-port macros, so we moved both into flops. With a RAM we would also
+have to share its one port between the quick BSSY writes, the clash reads
+and up to 16 mask reads of an EXIT, with arbitration and a latency that
+depends on other warps' traffic. The flops buy the check of every barrier
+in one stage and a fixed latency, and they cost area.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 20 35
+
+   * - Part, full size
+     - Bits
+     - Area
+   * - Thread pcs, replacing four ``fakeram7_64x256`` with 16 of 64 rows
+       in use (6,070 um²)
+     - 16,384
+     - 4,780 um² of flops
+   * - Barrier masks, replacing one ``fakeram7_256x32`` (344 um²)
+     - 8,192
+     - 2,390 um² of flops
+   * - Load enables of those flops (the library has no enable flop, so
+       each gets a hold multiplexer)
+     - 24,576
+     - about 3,200 um²
+   * - Read multiplexers, 16:1 of 1,024 pc and 512 mask bits
+     - 1,536
+     - about 2,000 um²
+   * - Stage registers (row and masks in stage 1, three row copies, the
+       warp copies), loaded every cycle
+     - about 6,300
+     - about 1,840 um²
+   * - In all, against 6,414 um² of macros
+     -
+     - about 14,200 um²
+
+So the unit grows by about 7,800 um² net, before buffering. The numbers
+are estimates from the library's cell areas, and ``make synth`` gives the
+real count.
 
 Each stage keeps to the logic depth of one of the old election steps. The
-accept cycle reads the warp's state through the request's warp number as
-before. The release stage has a 16:1 row multiplexer and either the
-merge and a 32-bit compare or the barrier reductions, side by side. The
-select stage has the arrival check and the candidate step, the pick stage
-the priority encoder and the pc multiplexer, and the group stage the
-compares and the write enables of the warp's state.
+accept cycle reads the warp's state, pc row and masks through the
+request's warp number, which comes straight from dispatch's control
+register, so the 16:1 multiplexers and their select buffering start at the
+beginning of the cycle. The release stage starts from registers and holds
+the barrier reductions (a 4-to-16 decode, a 32-bit reduction and a 16-way
+OR a lane, about 12 levels) side by side with the merge and a 32-bit
+compare. The select stage has the arrival check and the candidate step,
+the pick stage the priority encoder and the pc multiplexer, and the group
+stage the compares and the write enables of the warp's state.
 
 Budgets
 -------
@@ -651,19 +706,21 @@ Budgets
    * - Clock
      - Each stage is one 2.5 ns cycle. The longest paths are expected in the
        IS pick and in the RD path (RAM output, merge, crossbar, dispatch
-       multiplexer).
+       multiplexer). In the barrier build's divergence unit they are the
+       accept cycle's 16:1 reads and the release stage.
    * - Flops at full size
      - About 25 k in collector slots, 17 k in write buffers, 12 k in port
        registers, 6 k in micro-op buffers and 5 k in result capture and
-       queues. The barrier build's divergence unit adds about 29 k for the
+       queues. The barrier build's divergence unit adds about 31 k for the
        thread pcs, the barrier masks and its stage registers.
    * - Divergence, barrier build
      - The divergent kernel of ``perf_divergent`` has about eleven control
        micro-ops in each loop iteration of about 31 issue slots, and about
        seven of them regroup. At 0.90 issue per cycle that is about 0.3
-       requests and 0.2 regroups per cycle, against one request per cycle
-       that the unit takes. A regroup keeps its warp waiting four cycles
-       longer than a quick answer, which the other 15 warps cover.
+       requests and 0.2 regroups per cycle. The unit takes one request per
+       cycle except while an answer is held, and at least 5 in any 9
+       cycles. A regroup keeps its warp waiting four or five cycles longer
+       than a quick answer, which the other 15 warps cover.
    * - Writeback slots
      - ALU and FMA bookings can collide in mixed code. Dispatch then takes
        another ready collector. Neither performance target mixes the two.

@@ -7,7 +7,9 @@ full queues, and errors and resets in mid-operation. They also recomputed its
 budgets. Each finding below comes with its failing case, and the architecture
 was fixed where the table says so. A second review found rows 16 to 21. A
 third review worked cases through the barrier build's detailed rules before
-its RTL was written and found the last eleven rows.
+its RTL was written and found rows 22 to 32. A fourth review worked cases
+where two warps' regroups meet through the barrier build's pipelined
+divergence unit before its RTL was written and found rows 33 to 40.
 
 The last column names the test or run that covers each case. A row marked
 not tested has no test of its own.
@@ -277,6 +279,85 @@ not tested has no test of its own.
      - In the barrier build an EXIT is dispatched only after the warp's LSU
        micro-ops have returned, as a BAR is.
      - ``barrier_exit_completes_arrival_store``
+   * - 33
+     - Barrier build, pipelined unit. The plan elected only from the ready
+       threads. At a CTA arrival no thread is ready, so a BAR of thread 1
+       with thread 0 already waiting would have elected from an empty pool
+       and written an empty active mask.
+     - low
+     - At an arrival the pool is the CTA-waiting threads, and the group
+       stage writes active as the group, ready as the rest of the pool and
+       no thread waiting at the CTA barrier. The group's pc goes out with
+       the arrival answer.
+     - ``tb_div_barrier`` (the nested program on every warp at once, and
+       random traffic) and ``cta_barrier_diverged``
+   * - 34
+     - Barrier build, pipelined unit. A BSSY on a barrier that is not valid
+       with the slot count at 64 fell both among the quick requests and
+       among the yields. As a quick request it would not yield, and as a
+       yield it would not set the barrier.
+     - low
+     - Quick requests are a uniform BRA or a BSSY on a barrier that is not
+       valid with the count below 64. The yielding BSSY sets valid and the
+       mask at the accept and enters the pipeline.
+     - ``tb_div_barrier`` (its latency check of every request against the
+       quick rule, and random yields)
+   * - 35
+     - Barrier build, pipelined unit. The interface specification still
+       says that a regroup handles one warp at a time and that a control
+       micro-op changes its warp's state when its answer is sent.
+     - low
+     - Not fixed in this change. The unit's owner sent a rewording of both
+       paragraphs (overlapping regroups, answer order between warps free,
+       internal pcs and masks written before the answer with nothing
+       visible) to the specification's owner.
+     - not tested
+   * - 36
+     - Barrier build, pipelined unit. The plan's area counted bare flops
+       only. The library has no enable flop, and the 16:1 read
+       multiplexers of 1,536 bits were left out, about 5,200 um² in all.
+     - medium
+     - The area table now counts hold multiplexers and read multiplexers,
+       about 14,200 um² against 6,414 um² of macros. The single-port
+       macros still rule out a RAM at one regroup per cycle.
+     - ``make synth DIVERGENCE=barrier``
+   * - 37
+     - Barrier build, pipelined unit. The release stage read the pc row and
+       masks through a 16:1 multiplexer and then ran the barrier
+       reductions, about 18 levels with the select's fanout.
+     - low
+     - The row and the masks are read in the accept cycle through the
+       request's warp number, which comes from a register, and enter stage
+       1 in registers. The release stage starts from registers.
+     - ``make synth DIVERGENCE=barrier``
+   * - 38
+     - Barrier build, pipelined unit. The reset list left out the answer
+       register. Loaded from stage 4 at the reset edge, it would send an
+       arrival for an idle warp in the first cycle after reset.
+     - low
+     - The answer register is reset with the stages and the hold register,
+       and the ready-low assertion does not count reset cycles.
+     - ``tb_div_barrier`` (reset with four regroups in flight, and random
+       resets, where any answer after reset without a request fails)
+   * - 39
+     - Barrier build, pipelined unit. The planned drop of a stale request
+       at a launch of its warp could never be reached, and it missed the
+       answer register.
+     - low
+     - No drop. Assertions check that no launch and no accepted request
+       names a warp in a stage, the hold register or the answer register.
+     - ``div_barrier`` proofs and ``tb_div_barrier``
+   * - 40
+     - Barrier build, pipelined unit. The budget said one request per cycle
+       and four cycles more for a regroup. Four regroups, a quick request
+       and four cycles of ready low give 5 accepts in 9 cycles, and a held
+       answer costs five cycles more.
+     - low
+     - The accept interval now reads one a cycle except while an answer is
+       held and at least 5 in any 9 cycles, with 6 cycles from the accept
+       and 10 from valid at worst.
+     - ``tb_div_barrier`` (ready-low run and latency checks) and
+       ``perf_divergent``
 
 Load-store unit
 ---------------
