@@ -414,6 +414,8 @@ module cws_bank_arbiter_sva
 endmodule
 
 // Barrier build: threads accounted, slot count, yield and election by the rule
+// Requests of several warps are in flight at once, so the yield decided at
+// each accept is kept per warp until the warp's group stage.
 module cws_div_barrier_sva
   import cws_pkg::*;
 #(
@@ -428,7 +430,6 @@ module cws_div_barrier_sva
     input logic      [   WARP_W-1:0]                i_issue_warp,
     input logic                                     accept,
     input ctrl_req_t                                i_ctrl,
-    input logic                                     o_ctrl_ready,
     input logic      [NUM_WARPS-1:0][NUM_LANES-1:0] live_r,
     input logic      [NUM_WARPS-1:0][NUM_LANES-1:0] active_r,
     input logic      [NUM_WARPS-1:0][NUM_LANES-1:0] ready_r,
@@ -436,19 +437,20 @@ module cws_div_barrier_sva
     input logic      [NUM_WARPS-1:0][NUM_LANES-1:0] cta_r,
     input logic      [NUM_WARPS-1:0][   LANE_W-1:0] elected_r,
     input logic      [NUM_WARPS-1:0][   SLOT_W-1:0] slots_r,
-    input logic      [   WARP_W-1:0]                work_warp_r,
-    input logic                                     work_yield_r,
-    input logic      [NUM_LANES-1:0]                work_merge_r,
+    input logic                                     entry_valid,
+    input logic      [   WARP_W-1:0]                entry_warp,
+    input logic                                     entry_yield,
+    input logic      [   WARP_W-1:0]                group_warp,
     input logic      [NUM_LANES-1:0]                group_pool,
+    input logic      [NUM_LANES-1:0][     PC_W-1:0] group_row,
     input logic                                     group_commit,
     input logic      [NUM_LANES-1:0]                elect_group,
     input logic      [   LANE_W-1:0]                elect_elected,
     input logic      [     PC_W-1:0]                elect_pc,
-    input logic                                     pc_enable,
     input logic                                     pc_write,
-    input logic      [   WARP_W-1:0]                pc_addr,
-    input logic      [NUM_LANES-1:0][     PC_W-1:0] pc_wdata,
-    input logic      [NUM_LANES-1:0][     PC_W-1:0] pc_rdata
+    input logic      [   WARP_W-1:0]                pc_write_warp,
+    input logic      [NUM_LANES-1:0]                pc_write_lanes,
+    input logic      [NUM_LANES-1:0][     PC_W-1:0] pc_write_row
 );
 
   localparam logic [SLOT_W-1:0] SLOT_LIMIT = SLOT_W'(64);
@@ -471,7 +473,7 @@ module cws_div_barrier_sva
       for (int w = 0; w < NUM_WARPS; w++) begin
         if (i_launch_valid && (i_launch_warp == WARP_W'(w))) begin
           issues_r[w] <= '0;
-        end else if (group_commit && (work_warp_r == WARP_W'(w))) begin
+        end else if (group_commit && (group_warp == WARP_W'(w))) begin
           issues_r[w] <= '0;
         end else if (i_issue_valid && (i_issue_warp == WARP_W'(w))
             && (issues_r[w] != SLOT_LIMIT)) begin
@@ -512,39 +514,42 @@ module cws_div_barrier_sva
     end
   end
 
-  logic            yield_r;
-  logic [PC_W-1:0] yield_pc_r;
-  logic            open_r;
+  logic [NUM_WARPS-1:0]           yield_r;
+  logic [NUM_WARPS-1:0][PC_W-1:0] yield_pc_r;
+  logic [NUM_WARPS-1:0]           open_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      yield_r    <= 1'b0;
+      yield_r    <= '0;
       yield_pc_r <= '0;
-      open_r     <= 1'b0;
-    end else if (accept) begin
-      yield_r    <= req_yield;
-      yield_pc_r <= req_yield_pc;
-      open_r     <= req_continues && !req_yield;
-    end else if (group_commit) begin
-      open_r <= 1'b0;
+      open_r     <= '0;
+    end else begin
+      if (accept) begin
+        yield_r[i_ctrl.warp]    <= req_yield;
+        yield_pc_r[i_ctrl.warp] <= req_yield_pc;
+        open_r[i_ctrl.warp]     <= req_continues && !req_yield;
+      end
+      if (group_commit) begin
+        open_r[group_warp] <= 1'b0;
+      end
     end
   end
 
-  // Election by the rule, on the row the election reads
+  // Election by the rule, on the row the group stage holds
   logic [   LANE_W-1:0] last;
   logic [NUM_LANES-1:0] moved;
   logic [NUM_LANES-1:0] candidates;
   logic [NUM_LANES-1:0] same_pc;
   logic                 passed_over;
 
-  assign last = elected_r[work_warp_r];
+  assign last = elected_r[group_warp];
 
   always_comb begin
     for (int l = 0; l < NUM_LANES; l++) begin
-      moved[l]   = group_pool[l] && (pc_rdata[l] != yield_pc_r);
-      same_pc[l] = group_pool[l] && (pc_rdata[l] == pc_rdata[elect_elected]);
+      moved[l]   = group_pool[l] && (group_row[l] != yield_pc_r[group_warp]);
+      same_pc[l] = group_pool[l] && (group_row[l] == group_row[elect_elected]);
     end
-    candidates  = (yield_r && (moved != '0)) ? moved : group_pool;
+    candidates  = (yield_r[group_warp] && (moved != '0)) ? moved : group_pool;
     passed_over = 1'b0;
     for (int l = 0; l < NUM_LANES; l++) begin
       if (candidates[l] && (distance(last, LANE_W'(l)) < distance(last, elect_elected))) begin
@@ -566,7 +571,7 @@ module cws_div_barrier_sva
         for (int t = 0; t < NUM_LANES; t++) begin
           if (i_launch_valid && (i_launch_warp == WARP_W'(w))) begin
             track_r[w][t] <= 1'b0;
-          end else if (group_commit && (work_warp_r == WARP_W'(w))) begin
+          end else if (group_commit && (group_warp == WARP_W'(w))) begin
             if (candidates[t] && !elect_group[t] && (last != LANE_W'(t))) begin
               track_r[w][t]  <= 1'b1;
               passes_r[w][t] <= (track_r[w][t] ? passes_r[w][t] : '0) + PASS_W'(1);
@@ -579,7 +584,7 @@ module cws_div_barrier_sva
     end
   end
 
-  // Shadow of the thread pcs, from the pc RAM writes since each launch
+  // Shadow of the thread pcs, from the writes since each launch
   logic [NUM_WARPS-1:0][NUM_LANES-1:0][PC_W-1:0] shadow_pc_r;
   logic [NUM_WARPS-1:0][NUM_LANES-1:0]           shadow_known_r;
   logic [NUM_LANES-1:0]                          row_known;
@@ -588,17 +593,17 @@ module cws_div_barrier_sva
     if (!i_rst_n) begin
       shadow_known_r <= '0;
     end else begin
-      if (pc_enable && pc_write) begin
-        shadow_known_r[pc_addr] <= shadow_known_r[pc_addr] | work_merge_r;
+      if (pc_write) begin
+        shadow_known_r[pc_write_warp] <= shadow_known_r[pc_write_warp] | pc_write_lanes;
       end
       if (i_launch_valid) begin
         shadow_known_r[i_launch_warp] <= '0;
       end
     end
-    if (pc_enable && pc_write) begin
+    if (pc_write) begin
       for (int l = 0; l < NUM_LANES; l++) begin
-        if (work_merge_r[l]) begin
-          shadow_pc_r[pc_addr][l] <= pc_wdata[l];
+        if (pc_write_lanes[l]) begin
+          shadow_pc_r[pc_write_warp][l] <= pc_write_row[l];
         end
       end
     end
@@ -606,7 +611,7 @@ module cws_div_barrier_sva
 
   always_comb begin
     for (int l = 0; l < NUM_LANES; l++) begin
-      row_known[l] = shadow_known_r[work_warp_r][l] && (pc_rdata[l] == shadow_pc_r[work_warp_r][l]);
+      row_known[l] = shadow_known_r[group_warp][l] && (group_row[l] == shadow_pc_r[group_warp][l]);
     end
   end
 
@@ -635,7 +640,7 @@ module cws_div_barrier_sva
     for (genvar t = 0; t < NUM_LANES; t++) begin : g_lane
       s_elect_within :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          group_commit && (work_warp_r == WARP_W'(w)) && candidates[t] && track_r[w][t]
+          group_commit && (group_warp == WARP_W'(w)) && candidates[t] && track_r[w][t]
           && (passes_r[w][t] == PASS_W'(NUM_LANES - 2)) |-> elect_group[t])
       else
         $error(
@@ -646,27 +651,27 @@ module cws_div_barrier_sva
 
   s_yield_due :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      accept && req_yield |=> !o_ctrl_ready && work_yield_r)
+      accept && req_yield |=> entry_valid && (entry_warp == $past(i_ctrl.warp)) && entry_yield)
   else $error("cws_div_barrier_sva: group went on after its slot count reached 64");
 
   s_yield_only_due :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      accept && !req_yield |=> o_ctrl_ready || !work_yield_r)
+      accept && !req_yield |=> !(entry_valid && entry_yield))
   else $error("cws_div_barrier_sva: group yielded before its slot count reached 64");
 
   s_continue_no_election :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) open_r |-> !group_commit)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) group_commit |-> !open_r[group_warp])
   else $error("cws_div_barrier_sva: group that goes on was regrouped");
 
   s_pc_row_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       group_commit |-> (group_pool & ~row_known) == '0)
-  else $error("cws_div_barrier_sva: pc row of warp %0d differs from the pcs written", work_warp_r);
+  else $error("cws_div_barrier_sva: pc row of warp %0d differs from the pcs written", group_warp);
 
   s_yield_moves :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      group_commit && yield_r && (moved != '0) |-> elect_pc != yield_pc_r)
-  else $error("cws_div_barrier_sva: warp %0d elected the yield pc again", work_warp_r);
+      group_commit && yield_r[group_warp] && (moved != '0) |-> elect_pc != yield_pc_r[group_warp])
+  else $error("cws_div_barrier_sva: warp %0d elected the yield pc again", group_warp);
 
   s_elect_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -674,15 +679,15 @@ module cws_div_barrier_sva
   else
     $error(
         "cws_div_barrier_sva: warp %0d elected thread %0d, not the first candidate",
-        work_warp_r,
+        group_warp,
         elect_elected
     );
 
   s_elect_group :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      group_commit |-> (elect_group == same_pc) && (elect_pc == pc_rdata[elect_elected]))
+      group_commit |-> (elect_group == same_pc) && (elect_pc == group_row[elect_elected]))
   else
-    $error("cws_div_barrier_sva: warp %0d group is not every ready thread at its pc", work_warp_r);
+    $error("cws_div_barrier_sva: warp %0d group is not every ready thread at its pc", group_warp);
 
 endmodule
 
@@ -1022,7 +1027,17 @@ bind cws_top cws_read_order_sva u_read_order_sva (.*);
 bind cws_div_barrier cws_div_barrier_sva #(
     .SLOT_W(SLOT_W),
     .LANE_W(LANE_W)
-) u_div_barrier_sva (.*);
+) u_div_barrier_sva (
+    .entry_valid   (s1_valid_r),
+    .entry_warp    (s1_work_r.warp),
+    .entry_yield   (s1_work_r.yield),
+    .group_warp    (s4_work_r.warp),
+    .group_row     (u_elect.group_row_r),
+    .pc_write_warp (s1_work_r.warp),
+    .pc_write_lanes(s1_merge_r),
+    .pc_write_row  (release_row),
+    .*
+);
 `endif
 
 /* verilator lint_on DECLFILENAME */

@@ -11,6 +11,7 @@ rtl/cws_collector.sv
 rtl/cws_dispatch.sv
 rtl/cws_writeback.sv
 rtl/cws_div_stack.sv
+rtl/cws_div_barrier_release.sv
 rtl/cws_div_barrier_elect.sv
 rtl/cws_div_barrier.sv
 rtl/cws_top.sv

@@ -1,12 +1,12 @@
 // Divergence unit, barrier build
 //
 // Every thread has its own state and pc. The running group of each warp is
-// its active mask, the other threads are ready, parked at a convergence
-// barrier, waiting at the CTA barrier or exited, all as masks in flops. The
-// barrier masks and the per-thread pcs sit in two RAMs. Uniform branches,
-// BSSY and a last EXIT answer at once, and everything else runs the regroup
-// sequencer on one warp: save the group's pcs, release barriers, arrive at
-// the CTA barrier if nothing is ready, and elect the next group.
+// its active mask, and the other threads are ready, parked at a convergence
+// barrier, waiting at the CTA barrier or exited, all as masks in flops
+// beside the thread pcs and the barrier masks. Uniform branches, BSSY on a
+// free barrier and a last EXIT answer in the next cycle. Every other request
+// runs a four-stage pipeline (release, select, pick, group) on a copy of its
+// warp, so requests of different warps overlap, one in each stage.
 
 module cws_div_barrier
   import cws_pkg::*;
@@ -27,36 +27,36 @@ module cws_div_barrier
 );
 
   localparam int LANE_W = (NUM_LANES > 1) ? $clog2(NUM_LANES) : 1;
-  localparam int BAR_RAM_DEPTH = NUM_WARPS * NUM_CBARRIERS;
-  localparam int BAR_ADDR_W = WARP_W + CBAR_W;
-  localparam int PC_ROW_W = NUM_LANES * PC_W;
   localparam int SLOT_W = 7;
   localparam logic [SLOT_W-1:0] SLOT_LIMIT = 7'd64;
 
-  // Cycles from accept to answer: the BSSY mask read, the pc merge, one per
-  // barrier mask read and its check, three election steps and the answer
-  // register, with the pc row read hidden behind the releases
-  localparam int RESOLVE_CYCLES = NUM_CBARRIERS + 6;
+  // Cycles from the accept to the answer, and of ready low in a row
+  localparam int QUICK_LATENCY = 1;
+  localparam int MAX_LATENCY = 6;
+  localparam int MAX_READY_LOW = 4;
 
   typedef logic [NUM_LANES-1:0] lanes_t;
   typedef logic [NUM_LANES-1:0][PC_W-1:0] pc_row_t;
   typedef logic [NUM_LANES-1:0][CBAR_W-1:0] lane_bars_t;
+  typedef logic [NUM_CBARRIERS-1:0][NUM_LANES-1:0] bar_masks_t;
 
-  typedef enum logic [2:0] {
-    STATE_IDLE    = 3'd0,
-    STATE_CLASH   = 3'd1,
-    STATE_MERGE   = 3'd2,
-    STATE_ROW     = 3'd3,
-    STATE_RELEASE = 3'd4,
-    STATE_SELECT  = 3'd5,
-    STATE_PICK    = 3'd6,
-    STATE_GROUP   = 3'd7
-  } state_e;
-
-  // The barrier RAM is addressed {warp, barrier}
-  if ((1 << WARP_W) != NUM_WARPS) begin : g_size_check
-    $error("cws_div_barrier: NUM_WARPS must be a power of two");
-  end
+  // Copy of a warp in the pipeline
+  // regroup is set when the request elects a new group. A BSSY on a valid
+  // barrier that does not yield passes the stages without it.
+  typedef struct packed {
+    logic [WARP_W-1:0]        warp;
+    logic [PC_W-1:0]          pc;
+    logic [PC_W-1:0]          other_pc;
+    logic                     regroup;
+    logic                     yield;
+    logic [LANE_W-1:0]        last;
+    lanes_t                   live;
+    lanes_t                   ready;
+    lanes_t                   parked;
+    lanes_t                   cta;
+    lane_bars_t               park_bar;
+    logic [NUM_CBARRIERS-1:0] bar_valid;
+  } work_t;
 
   // Per-warp state
   lanes_t     [    NUM_WARPS-1:0]                    live_r;
@@ -78,76 +78,17 @@ module cws_div_barrier
   logic       [    NUM_WARPS-1:0][       SLOT_W-1:0] slots_r;
   logic       [    NUM_WARPS-1:0][       SLOT_W-1:0] slots_nxt;
 
-  // Regroup sequencer
-  state_e                                            state_r;
-  state_e                                            state_nxt;
-  logic       [       WARP_W-1:0]                    work_warp_r;
-  logic       [       WARP_W-1:0]                    work_warp_nxt;
-  logic       [         PC_W-1:0]                    work_pc_r;
-  logic       [         PC_W-1:0]                    work_pc_nxt;
-  logic       [         PC_W-1:0]                    work_target_r;
-  logic       [         PC_W-1:0]                    work_target_nxt;
-  logic       [         PC_W-1:0]                    work_other_pc_r;
-  logic       [         PC_W-1:0]                    work_other_pc_nxt;
-  lanes_t                                            work_mask_r;
-  lanes_t                                            work_mask_nxt;
-  logic       [       CBAR_W-1:0]                    work_barrier_r;
-  logic       [       CBAR_W-1:0]                    work_barrier_nxt;
-  lanes_t                                            work_merge_r;
-  lanes_t                                            work_merge_nxt;
-  lanes_t                                            work_taken_r;
-  lanes_t                                            work_taken_nxt;
-  lanes_t                                            work_live_r;
-  lanes_t                                            work_live_nxt;
-  lanes_t                                            work_ready_r;
-  lanes_t                                            work_ready_nxt;
-  lanes_t                                            work_parked_r;
-  lanes_t                                            work_parked_nxt;
-  lanes_t                                            work_cta_r;
-  lanes_t                                            work_cta_nxt;
-  lane_bars_t                                        work_park_bar_r;
-  lane_bars_t                                        work_park_bar_nxt;
-  logic       [NUM_CBARRIERS-1:0]                    work_valid_r;
-  logic       [NUM_CBARRIERS-1:0]                    work_valid_nxt;
-  logic       [       LANE_W-1:0]                    work_elected_r;
-  logic       [       LANE_W-1:0]                    work_elected_nxt;
-  logic                                              work_yield_r;
-  logic                                              work_yield_nxt;
-  logic                                              work_arrive_r;
-  logic                                              work_arrive_nxt;
-
-  // Barrier mask reads of the release step
-  logic       [NUM_CBARRIERS-1:0]                    to_read_r;
-  logic       [NUM_CBARRIERS-1:0]                    to_read_nxt;
-  logic                                              read_valid_r;
-  logic                                              read_valid_nxt;
-  logic       [       CBAR_W-1:0]                    read_bar_r;
-  logic       [       CBAR_W-1:0]                    read_bar_nxt;
-
-  // Answer register
-  logic                                              resp_valid_r;
-  logic                                              resp_valid_nxt;
-  ctrl_resp_t                                        resp_r;
-  ctrl_resp_t                                        resp_nxt;
-
-  // RAM ports
-  logic                                              bar_enable;
-  logic                                              bar_write;
-  logic       [   BAR_ADDR_W-1:0]                    bar_addr;
-  lanes_t                                            bar_wdata;
-  lanes_t                                            bar_rdata;
-  logic                                              pc_enable;
-  logic                                              pc_write;
-  logic       [       WARP_W-1:0]                    pc_addr;
-  pc_row_t                                           pc_wdata;
-  pc_row_t                                           pc_rdata;
+  // Thread pcs and barrier masks, not reset
+  pc_row_t    [    NUM_WARPS-1:0]                    pc_r;
+  bar_masks_t [    NUM_WARPS-1:0]                    bar_mask_r;
 
   // Request decode
   logic                                              accept;
+  logic                                              enter;
+  logic                                              quick;
   lanes_t                                            req_active;
   lanes_t                                            req_live;
   lanes_t                                            req_taken;
-  logic       [NUM_CBARRIERS-1:0]                    req_valid;
   logic       [         PC_W-1:0]                    req_next_pc;
   logic                                              req_known;
   logic                                              req_all_taken;
@@ -157,58 +98,90 @@ module cws_div_barrier
   logic                                              req_last_exit;
   logic                                              req_regroup;
   logic                                              req_yield;
+  logic                                              req_check;
+  logic                                              set_valid;
+  logic                                              exit_commit;
+  ctrl_resp_t                                        quick_resp;
 
-  // Request effect on the warp, before the release step
-  lanes_t                                            eff_live;
-  lanes_t                                            eff_ready;
-  lanes_t                                            eff_parked;
-  lanes_t                                            eff_cta;
-  lane_bars_t                                        eff_park_bar;
-  logic       [NUM_CBARRIERS-1:0]                    eff_valid;
+  // Request effect on the warp
+  work_t                                             eff;
   lanes_t                                            eff_merge;
   lanes_t                                            eff_taken;
-  logic       [         PC_W-1:0]                    eff_other_pc;
-  logic       [NUM_CBARRIERS-1:0]                    eff_named;
-  lanes_t                                            eff_unblocked;
 
-  // Release step
-  logic                                              releasing;
-  logic                                              select_now;
-  lanes_t                                            at_barrier;
-  logic                                              release_now;
-  logic       [       CBAR_W-1:0]                    read_pick;
+  // Stage 1, release
+  logic                                              s1_valid_r;
+  work_t                                             s1_work_r;
+  lanes_t                                            s1_group_r;
+  logic                                              s1_check_r;
+  logic       [       CBAR_W-1:0]                    s1_barrier_r;
+  lanes_t                                            s1_merge_r;
+  lanes_t                                            s1_taken_r;
+  logic       [         PC_W-1:0]                    s1_target_r;
+  pc_row_t                                           s1_row_r;
+  bar_masks_t                                        s1_masks_r;
+  pc_row_t                                           release_row;
+  lanes_t                                            release_moved;
+  lanes_t                                            release_ready;
+  lanes_t                                            release_parked;
+  logic       [NUM_CBARRIERS-1:0]                    release_bar_valid;
+  logic                                              release_clash;
+  work_t                                             release_work;
+  logic                                              pc_write;
+  logic                                              mask_write;
 
-  // Election
+  // Stage 2, select
+  logic                                              s2_valid_r;
+  work_t                                             s2_work_r;
+  logic       [              3:0]                    s2_cause_r;
+  lanes_t                                            s2_moved_r;
+  pc_row_t                                           s2_row_r;
   logic                                              select_arrive;
   lanes_t                                            select_pool;
-  lanes_t                                            group_pool;
-  logic                                              elect_prepare;
+  logic                                              select_deadlock;
   logic                                              elect_start;
+
+  // Stages 3 and 4, pick and group
+  logic                                              s3_valid_r;
+  work_t                                             s3_work_r;
+  logic       [              3:0]                    s3_cause_r;
+  logic                                              s3_arrive_r;
+  logic                                              s4_valid_r;
+  work_t                                             s4_work_r;
+  logic       [              3:0]                    s4_cause_r;
+  logic                                              s4_arrive_r;
+  lanes_t                                            group_pool;
   logic                                              elect_valid;
   lanes_t                                            elect_group;
   logic       [       LANE_W-1:0]                    elect_elected;
   logic       [         PC_W-1:0]                    elect_pc;
-  pc_row_t                                           merged_row;
-
-  // Per-warp commits
-  logic                                              set_valid;
-  logic                                              exit_commit;
   logic                                              group_commit;
+  ctrl_resp_t                                        group_resp;
+
+  // Answer port
+  logic                                              resp_valid_r;
+  logic                                              resp_valid_nxt;
+  ctrl_resp_t                                        resp_r;
+  ctrl_resp_t                                        resp_nxt;
+  logic                                              hold_valid_r;
+  logic                                              hold_valid_nxt;
+  ctrl_resp_t                                        hold_r;
+  ctrl_resp_t                                        hold_nxt;
+
   logic       [       LANE_W-1:0]                    launch_first;
 
-  assign o_ctrl_ready = i_rst_n & (state_r == STATE_IDLE);
-  assign accept = i_ctrl_valid & o_ctrl_ready;
+  // Ready is low only while an answer waits in the hold register
+  assign o_ctrl_ready = i_rst_n && !hold_valid_r;
+  assign accept = i_ctrl_valid && o_ctrl_ready;
 
   // Selected warp
   assign req_active = active_r[i_ctrl.warp];
   assign req_live = live_r[i_ctrl.warp];
-  assign req_valid = bar_valid_r[i_ctrl.warp];
   assign req_taken = i_ctrl.taken & req_active;
   assign req_next_pc = i_ctrl.pc + PC_W'(1);
   assign req_all_taken = (req_taken == req_active);
   assign req_none_taken = (req_taken == '0);
   assign req_yield_due = (slots_r[i_ctrl.warp] >= SLOT_LIMIT);
-  assign req_bar_valid = req_valid[i_ctrl.barrier];
+  assign req_bar_valid = bar_valid_r[i_ctrl.warp][i_ctrl.barrier];
   assign req_last_exit = ((req_live & ~req_active) == '0);
 
   always_comb begin
@@ -219,24 +192,28 @@ module cws_div_barrier
   end
 
   // Request effect
-  // The group's threads leave the active state here. A request that goes on
-  // without a regroup drops these values.
+  // The group's threads leave the active state here. A quick request drops
+  // these values.
   always_comb begin
-    eff_live = req_live;
-    eff_ready = ready_r[i_ctrl.warp];
-    eff_parked = parked_r[i_ctrl.warp];
-    eff_cta = cta_r[i_ctrl.warp];
-    eff_park_bar = park_bar_r[i_ctrl.warp];
-    eff_valid = req_valid;
+    eff.warp = i_ctrl.warp;
+    eff.pc = i_ctrl.pc;
+    eff.other_pc = req_next_pc;
+    eff.last = elected_r[i_ctrl.warp];
+    eff.live = req_live;
+    eff.ready = ready_r[i_ctrl.warp];
+    eff.parked = parked_r[i_ctrl.warp];
+    eff.cta = cta_r[i_ctrl.warp];
+    eff.park_bar = park_bar_r[i_ctrl.warp];
+    eff.bar_valid = bar_valid_r[i_ctrl.warp];
     eff_merge = req_active;
     eff_taken = '0;
-    eff_other_pc = req_next_pc;
     req_regroup = 1'b0;
     req_yield = 1'b0;
+    req_check = 1'b0;
 
     unique case (i_ctrl.opcode)
       CTRL_BRA: begin
-        eff_ready = eff_ready | req_active;
+        eff.ready = eff.ready | req_active;
         if (!req_all_taken && !req_none_taken) begin
           req_regroup = 1'b1;
           eff_taken   = req_taken;
@@ -244,328 +221,254 @@ module cws_div_barrier
           req_regroup = 1'b1;
           req_yield   = 1'b1;
           if (req_all_taken) begin
-            eff_other_pc = i_ctrl.target;
+            eff.other_pc = i_ctrl.target;
           end
         end
       end
 
       CTRL_BSSY: begin
-        eff_ready = eff_ready | req_active;
-        eff_valid[i_ctrl.barrier] = 1'b1;
+        eff.ready = eff.ready | req_active;
+        eff.bar_valid[i_ctrl.barrier] = 1'b1;
         req_regroup = req_yield_due;
         req_yield = req_yield_due;
+        req_check = req_bar_valid;
       end
 
       CTRL_BSYNC: begin
-        eff_parked = eff_parked | req_active;
+        eff.parked = eff.parked | req_active;
         for (int l = 0; l < NUM_LANES; l++) begin
           if (req_active[l]) begin
-            eff_park_bar[l] = i_ctrl.barrier;
+            eff.park_bar[l] = i_ctrl.barrier;
           end
         end
         req_regroup = 1'b1;
       end
 
       CTRL_BAR: begin
-        eff_cta = eff_cta | req_active;
+        eff.cta = eff.cta | req_active;
         req_regroup = 1'b1;
       end
 
       CTRL_EXIT: begin
-        eff_live = req_live & ~req_active;
+        eff.live = req_live & ~req_active;
         eff_merge = '0;
         req_regroup = !req_last_exit;
       end
 
       default: ;
     endcase
+
+    eff.regroup = req_regroup;
+    eff.yield   = req_yield;
   end
 
-  // Named barriers. Those that are not valid release without a read.
+  // Quick answer, or entry into the pipeline
   always_comb begin
-    for (int n = 0; n < NUM_CBARRIERS; n++) begin
-      eff_named[n] = 1'b0;
-      for (int l = 0; l < NUM_LANES; l++) begin
-        eff_named[n] = eff_named[n] | (eff_parked[l] && (eff_park_bar[l] == CBAR_W'(n)));
-      end
-    end
-    for (int l = 0; l < NUM_LANES; l++) begin
-      eff_unblocked[l] = eff_parked[l] && !eff_valid[eff_park_bar[l]];
-    end
-  end
-
-  // Release step
-  always_comb begin
-    for (int l = 0; l < NUM_LANES; l++) begin
-      at_barrier[l] = work_parked_r[l] && (work_park_bar_r[l] == read_bar_r);
-    end
-    read_pick = '0;
-    for (int n = NUM_CBARRIERS - 1; n >= 0; n--) begin
-      if (to_read_r[n]) begin
-        read_pick = CBAR_W'(n);
-      end
-    end
-  end
-
-  assign releasing = (state_r == STATE_MERGE) || (state_r == STATE_ROW) ||
-      (state_r == STATE_RELEASE);
-  assign select_now = (state_r == STATE_SELECT) ||
-      ((state_r == STATE_ROW) && (to_read_r == '0) && !read_valid_r);
-  assign release_now = read_valid_r && ((bar_rdata & work_live_r & ~at_barrier) == '0);
-
-  // New pcs of the ending group merged into its warp's row
-  always_comb begin
-    for (int l = 0; l < NUM_LANES; l++) begin
-      if (!work_merge_r[l]) begin
-        merged_row[l] = pc_rdata[l];
-      end else if (work_taken_r[l]) begin
-        merged_row[l] = work_target_r;
-      end else begin
-        merged_row[l] = work_other_pc_r;
-      end
-    end
-  end
-
-  // Arrival and the election pool
-  assign select_arrive = (work_ready_r == '0) && (work_live_r != '0) && (work_cta_r == work_live_r);
-  assign select_pool = select_arrive ? work_cta_r : work_ready_r;
-  assign group_pool = work_arrive_r ? work_cta_r : work_ready_r;
-
-  // Sequencer
-  always_comb begin
-    state_nxt = state_r;
-    work_warp_nxt = work_warp_r;
-    work_pc_nxt = work_pc_r;
-    work_target_nxt = work_target_r;
-    work_other_pc_nxt = work_other_pc_r;
-    work_mask_nxt = work_mask_r;
-    work_barrier_nxt = work_barrier_r;
-    work_merge_nxt = work_merge_r;
-    work_taken_nxt = work_taken_r;
-    work_live_nxt = work_live_r;
-    work_ready_nxt = work_ready_r;
-    work_parked_nxt = work_parked_r;
-    work_cta_nxt = work_cta_r;
-    work_park_bar_nxt = work_park_bar_r;
-    work_valid_nxt = work_valid_r;
-    work_elected_nxt = work_elected_r;
-    work_yield_nxt = work_yield_r;
-    work_arrive_nxt = work_arrive_r;
-    to_read_nxt = to_read_r;
-    read_valid_nxt = 1'b0;
-    read_bar_nxt = read_bar_r;
-
-    resp_valid_nxt = 1'b0;
-    resp_nxt = resp_r;
-
-    bar_enable = 1'b0;
-    bar_write = 1'b0;
-    bar_addr = {i_ctrl.warp, i_ctrl.barrier};
-    bar_wdata = req_active;
-    pc_enable = 1'b0;
-    pc_write = 1'b0;
-    pc_addr = i_ctrl.warp;
-    pc_wdata = merged_row;
-
+    quick_resp.kind = DIV_RESUME;
+    quick_resp.warp = i_ctrl.warp;
+    quick_resp.pc = req_next_pc;
+    quick_resp.cause = FAULT_NONE;
+    enter = 1'b0;
     set_valid = 1'b0;
     exit_commit = 1'b0;
-    group_commit = 1'b0;
-    elect_prepare = 1'b0;
-    elect_start = 1'b0;
 
-    unique case (state_r)
-      STATE_IDLE: begin
-        if (accept) begin
-          resp_valid_nxt = 1'b1;
-          resp_nxt.kind = DIV_RESUME;
-          resp_nxt.warp = i_ctrl.warp;
-          resp_nxt.pc = req_next_pc;
-          resp_nxt.cause = FAULT_NONE;
-
-          // Copy of the warp for a regroup
-          work_warp_nxt = i_ctrl.warp;
-          work_pc_nxt = i_ctrl.pc;
-          work_target_nxt = i_ctrl.target;
-          work_other_pc_nxt = eff_other_pc;
-          work_mask_nxt = req_active;
-          work_barrier_nxt = i_ctrl.barrier;
-          work_merge_nxt = eff_merge;
-          work_taken_nxt = eff_taken;
-          work_live_nxt = eff_live;
-          work_ready_nxt = eff_ready | eff_unblocked;
-          work_parked_nxt = eff_parked & ~eff_unblocked;
-          work_cta_nxt = eff_cta;
-          work_park_bar_nxt = eff_park_bar;
-          work_valid_nxt = eff_valid;
-          work_elected_nxt = elected_r[i_ctrl.warp];
-          work_yield_nxt = req_yield;
-          work_arrive_nxt = 1'b0;
-          to_read_nxt = eff_named & eff_valid;
-
-          // The row is read for every request and used only by a regroup
-          pc_enable = 1'b1;
-
-          if (!req_known) begin
-            resp_nxt.kind = DIV_FAULT;
-            resp_nxt.pc = i_ctrl.pc;
-            resp_nxt.cause = FAULT_BAD_CTRL;
-          end else if (req_live == '0) begin
-            // Only an empty launch leaves a warp with no live thread. Its
-            // masks are all zero already, so nothing is committed.
-            resp_nxt.kind = DIV_EXIT;
-            resp_nxt.pc   = '0;
-          end else begin
-            unique case (i_ctrl.opcode)
-              CTRL_BRA: begin
-                if (req_all_taken) begin
-                  resp_nxt.pc = i_ctrl.target;
-                end
-              end
-
-              CTRL_BSSY: begin
-                bar_enable = 1'b1;
-                if (req_bar_valid) begin
-                  resp_valid_nxt = 1'b0;
-                  state_nxt = STATE_CLASH;
-                end else begin
-                  bar_write = 1'b1;
-                  set_valid = 1'b1;
-                end
-              end
-
-              CTRL_EXIT: begin
-                if (req_last_exit) begin
-                  resp_nxt.kind = DIV_EXIT;
-                  resp_nxt.pc   = '0;
-                  exit_commit   = 1'b1;
-                end
-              end
-
-              default: ;
-            endcase
-
-            if (req_regroup && (state_nxt == STATE_IDLE)) begin
-              resp_valid_nxt = 1'b0;
-              state_nxt = STATE_MERGE;
-            end
-          end
-        end
+    if (!req_known) begin
+      quick_resp.kind  = DIV_FAULT;
+      quick_resp.pc    = i_ctrl.pc;
+      quick_resp.cause = FAULT_BAD_CTRL;
+    end else if (req_live == '0) begin
+      // Only an empty launch leaves a warp with no live thread. Its masks
+      // are all zero already, so nothing is written.
+      quick_resp.kind = DIV_EXIT;
+      quick_resp.pc   = '0;
+    end else begin
+      enter = req_regroup || req_check;
+      if ((i_ctrl.opcode == CTRL_BRA) && req_all_taken) begin
+        quick_resp.pc = i_ctrl.target;
       end
-
-      STATE_CLASH: begin
-        resp_valid_nxt = 1'b1;
-        resp_nxt.kind = DIV_RESUME;
-        resp_nxt.warp = work_warp_r;
-        resp_nxt.pc = work_other_pc_r;
-        resp_nxt.cause = FAULT_NONE;
-        state_nxt = STATE_IDLE;
-        if ((bar_rdata & work_live_r & ~work_mask_r) != '0) begin
-          resp_nxt.kind = DIV_FAULT;
-          resp_nxt.pc = work_pc_r;
-          resp_nxt.cause = FAULT_BARRIER_CLASH;
-        end else begin
-          bar_enable = 1'b1;
-          bar_write  = 1'b1;
-          bar_addr   = {work_warp_r, work_barrier_r};
-          bar_wdata  = work_mask_r;
-          if (work_yield_r) begin
-            resp_valid_nxt = 1'b0;
-            state_nxt = STATE_MERGE;
-          end
-        end
+      if ((i_ctrl.opcode == CTRL_BSSY) && !req_bar_valid) begin
+        set_valid = accept;
       end
-
-      STATE_MERGE: begin
-        pc_enable = (work_merge_r != '0);
-        pc_write = 1'b1;
-        pc_addr = work_warp_r;
-        elect_prepare = 1'b1;
-        state_nxt = STATE_ROW;
-      end
-
-      STATE_ROW: begin
-        pc_enable = 1'b1;
-        pc_addr   = work_warp_r;
-        state_nxt = (to_read_r == '0) ? STATE_SELECT : STATE_RELEASE;
-      end
-
-      STATE_RELEASE: begin
-        if (to_read_r == '0) begin
-          state_nxt = STATE_SELECT;
-        end
-      end
-
-      STATE_SELECT: begin
-        // Arrival and the candidate step, below
-      end
-
-      STATE_PICK: begin
-        state_nxt = STATE_GROUP;
-      end
-
-      default: begin
-        // STATE_GROUP
-        group_commit = elect_valid;
-        resp_valid_nxt = 1'b1;
-        resp_nxt.kind = work_arrive_r ? DIV_BAR : DIV_RESUME;
-        resp_nxt.warp = work_warp_r;
-        resp_nxt.pc = elect_pc;
-        resp_nxt.cause = FAULT_NONE;
-        state_nxt = STATE_IDLE;
-      end
-    endcase
-
-    // Arrival or deadlock, and the candidate step of the election, as soon
-    // as the last release check is in
-    if (select_now) begin
-      work_arrive_nxt = select_arrive;
-      if (select_pool == '0) begin
-        resp_valid_nxt = 1'b1;
-        resp_nxt.kind = DIV_FAULT;
-        resp_nxt.warp = work_warp_r;
-        resp_nxt.pc = work_pc_r;
-        resp_nxt.cause = FAULT_DEADLOCK;
-        state_nxt = STATE_IDLE;
-      end else begin
-        elect_start = 1'b1;
-        state_nxt   = STATE_PICK;
-      end
-    end
-
-    // One barrier mask read per cycle, each checked in the cycle after
-    if (releasing) begin
-      if (release_now) begin
-        work_ready_nxt = work_ready_r | at_barrier;
-        work_parked_nxt = work_parked_r & ~at_barrier;
-        work_valid_nxt[read_bar_r] = 1'b0;
-      end
-      if (to_read_r != '0) begin
-        bar_enable = 1'b1;
-        bar_addr = {work_warp_r, read_pick};
-        to_read_nxt[read_pick] = 1'b0;
-        read_valid_nxt = 1'b1;
-        read_bar_nxt = read_pick;
+      if ((i_ctrl.opcode == CTRL_EXIT) && req_last_exit) begin
+        quick_resp.kind = DIV_EXIT;
+        quick_resp.pc   = '0;
+        exit_commit     = accept;
       end
     end
   end
 
-  // Group election
-  cws_div_barrier_elect u_elect (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_prepare (elect_prepare),
-      .i_new_row (merged_row),
-      .i_yield_pc(work_other_pc_r),
-      .i_start   (elect_start),
-      .i_pool    (select_pool),
-      .i_yield   (work_yield_r),
-      .i_last    (work_elected_r),
-      .i_pc_row  (pc_rdata),
-      .o_valid   (elect_valid),
-      .o_group   (elect_group),
-      .o_elected (elect_elected),
-      .o_pc      (elect_pc)
+  assign quick = accept && !enter;
+
+  // Release
+  cws_div_barrier_release u_release (
+      .i_group    (s1_group_r),
+      .i_check    (s1_check_r),
+      .i_barrier  (s1_barrier_r),
+      .i_merge    (s1_merge_r),
+      .i_taken    (s1_taken_r),
+      .i_target   (s1_target_r),
+      .i_other_pc (s1_work_r.other_pc),
+      .i_row      (s1_row_r),
+      .i_masks    (s1_masks_r),
+      .i_live     (s1_work_r.live),
+      .i_ready    (s1_work_r.ready),
+      .i_parked   (s1_work_r.parked),
+      .i_park_bar (s1_work_r.park_bar),
+      .i_bar_valid(s1_work_r.bar_valid),
+      .o_row      (release_row),
+      .o_moved    (release_moved),
+      .o_ready    (release_ready),
+      .o_parked   (release_parked),
+      .o_bar_valid(release_bar_valid),
+      .o_clash    (release_clash)
   );
+
+  always_comb begin
+    release_work = s1_work_r;
+    release_work.regroup = s1_work_r.regroup && !release_clash;
+    release_work.ready = release_ready;
+    release_work.parked = release_parked;
+    release_work.bar_valid = release_bar_valid;
+  end
+
+  // The ending group's pcs, and the mask of a BSSY on a valid barrier
+  assign pc_write = s1_valid_r && s1_work_r.regroup && !release_clash;
+  assign mask_write = s1_valid_r && s1_check_r && !release_clash;
+
+  // Arrival or deadlock, and the election pool
+  assign select_arrive = (s2_work_r.ready == '0) && (s2_work_r.live != '0) &&
+      (s2_work_r.cta == s2_work_r.live);
+  assign select_pool = select_arrive ? s2_work_r.cta : s2_work_r.ready;
+  assign select_deadlock = s2_work_r.regroup && (s2_cause_r == FAULT_NONE) && (select_pool == '0);
+  assign elect_start = s2_valid_r && s2_work_r.regroup && (s2_cause_r == FAULT_NONE) &&
+      !select_deadlock;
+
+  // Group election
+  assign group_pool = s4_arrive_r ? s4_work_r.cta : s4_work_r.ready;
+
+  cws_div_barrier_elect u_elect (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_start     (elect_start),
+      .i_pool      (select_pool),
+      .i_yield     (s2_work_r.yield),
+      .i_moved     (s2_moved_r),
+      .i_last      (s2_work_r.last),
+      .i_row       (s2_row_r),
+      .i_group_pool(group_pool),
+      .o_valid     (elect_valid),
+      .o_group     (elect_group),
+      .o_elected   (elect_elected),
+      .o_pc        (elect_pc)
+  );
+
+  // Answer of the group stage
+  assign group_commit = s4_valid_r && s4_work_r.regroup && (s4_cause_r == FAULT_NONE);
+
+  always_comb begin
+    group_resp.warp  = s4_work_r.warp;
+    group_resp.kind  = DIV_RESUME;
+    group_resp.pc    = s4_work_r.other_pc;
+    group_resp.cause = FAULT_NONE;
+    if (s4_cause_r != FAULT_NONE) begin
+      group_resp.kind  = DIV_FAULT;
+      group_resp.pc    = s4_work_r.pc;
+      group_resp.cause = s4_cause_r;
+    end else if (s4_work_r.regroup) begin
+      group_resp.kind = s4_arrive_r ? DIV_BAR : DIV_RESUME;
+      group_resp.pc   = elect_pc;
+    end
+  end
+
+  // Answer port
+  // A quick answer has its fixed cycle, so a group answer that meets it
+  // waits in the hold register. A held answer goes first, and ready stays
+  // low while one is held, so no quick answer can meet it.
+  always_comb begin
+    resp_valid_nxt = 1'b1;
+    resp_nxt = group_resp;
+    hold_valid_nxt = 1'b0;
+    hold_nxt = group_resp;
+    if (hold_valid_r) begin
+      resp_nxt = hold_r;
+      hold_valid_nxt = s4_valid_r;
+    end else if (quick) begin
+      resp_nxt = quick_resp;
+      hold_valid_nxt = s4_valid_r;
+    end else begin
+      resp_valid_nxt = s4_valid_r;
+    end
+  end
+
+  // Pipeline
+  // The stage copies load in every cycle and count only behind a valid bit.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_valid_r <= 1'b0;
+      s2_valid_r <= 1'b0;
+      s3_valid_r <= 1'b0;
+      s4_valid_r <= 1'b0;
+      resp_valid_r <= 1'b0;
+      resp_r <= '0;
+      hold_valid_r <= 1'b0;
+      hold_r <= '0;
+    end else begin
+      s1_valid_r <= accept && enter;
+      s2_valid_r <= s1_valid_r;
+      s3_valid_r <= s2_valid_r;
+      s4_valid_r <= s3_valid_r;
+      resp_valid_r <= resp_valid_nxt;
+      resp_r <= resp_nxt;
+      hold_valid_r <= hold_valid_nxt;
+      hold_r <= hold_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    // Accept into release
+    s1_work_r    <= eff;
+    s1_group_r   <= req_active;
+    s1_check_r   <= req_check;
+    s1_barrier_r <= i_ctrl.barrier;
+    s1_merge_r   <= eff_merge;
+    s1_taken_r   <= eff_taken;
+    s1_target_r  <= i_ctrl.target;
+    s1_row_r     <= pc_r[i_ctrl.warp];
+    s1_masks_r   <= bar_mask_r[i_ctrl.warp];
+
+    // Release into select
+    s2_work_r    <= release_work;
+    s2_cause_r   <= release_clash ? FAULT_BARRIER_CLASH : FAULT_NONE;
+    s2_moved_r   <= release_moved;
+    s2_row_r     <= release_row;
+
+    // Select into pick, pick into group
+    s3_work_r    <= s2_work_r;
+    s3_cause_r   <= select_deadlock ? FAULT_DEADLOCK : s2_cause_r;
+    s3_arrive_r  <= select_arrive;
+    s4_work_r    <= s3_work_r;
+    s4_cause_r   <= s3_cause_r;
+    s4_arrive_r  <= s3_arrive_r;
+  end
+
+  // Thread pcs and barrier masks
+  // A quick BSSY writes its mask at the accept and a BSSY on a valid barrier
+  // in the release stage. They belong to different warps.
+  always_ff @(posedge i_clk) begin
+    if (pc_write) begin
+      for (int l = 0; l < NUM_LANES; l++) begin
+        if (s1_merge_r[l]) begin
+          pc_r[s1_work_r.warp][l] <= release_row[l];
+        end
+      end
+    end
+    if (set_valid) begin
+      bar_mask_r[i_ctrl.warp][i_ctrl.barrier] <= req_active;
+    end
+    if (mask_write) begin
+      bar_mask_r[s1_work_r.warp][s1_barrier_r] <= s1_group_r;
+    end
+  end
 
   // First thread of a launch, thread 0 for an empty mask
   always_comb begin
@@ -578,7 +481,7 @@ module cws_div_barrier
   end
 
   // Per-warp update
-  // A launch never meets a request of its own warp, but it wins if it does.
+  // The accept, the group stage and a launch write different warps.
   always_comb begin
     live_nxt = live_r;
     active_nxt = active_r;
@@ -606,15 +509,15 @@ module cws_div_barrier
     end
 
     if (group_commit) begin
-      live_nxt[work_warp_r] = work_live_r;
-      active_nxt[work_warp_r] = elect_group;
-      ready_nxt[work_warp_r] = group_pool & ~elect_group;
-      parked_nxt[work_warp_r] = work_parked_r;
-      cta_nxt[work_warp_r] = work_arrive_r ? '0 : work_cta_r;
-      park_bar_nxt[work_warp_r] = work_park_bar_r;
-      bar_valid_nxt[work_warp_r] = work_valid_r;
-      elected_nxt[work_warp_r] = elect_elected;
-      slots_nxt[work_warp_r] = '0;
+      live_nxt[s4_work_r.warp] = s4_work_r.live;
+      active_nxt[s4_work_r.warp] = elect_group;
+      ready_nxt[s4_work_r.warp] = group_pool & ~elect_group;
+      parked_nxt[s4_work_r.warp] = s4_work_r.parked;
+      cta_nxt[s4_work_r.warp] = s4_arrive_r ? '0 : s4_work_r.cta;
+      park_bar_nxt[s4_work_r.warp] = s4_work_r.park_bar;
+      bar_valid_nxt[s4_work_r.warp] = s4_work_r.bar_valid;
+      elected_nxt[s4_work_r.warp] = elect_elected;
+      slots_nxt[s4_work_r.warp] = '0;
     end
 
     if (i_launch_valid) begin
@@ -641,29 +544,6 @@ module cws_div_barrier
       bar_valid_r <= '0;
       elected_r <= '0;
       slots_r <= '0;
-      state_r <= STATE_IDLE;
-      work_warp_r <= '0;
-      work_pc_r <= '0;
-      work_target_r <= '0;
-      work_other_pc_r <= '0;
-      work_mask_r <= '0;
-      work_barrier_r <= '0;
-      work_merge_r <= '0;
-      work_taken_r <= '0;
-      work_live_r <= '0;
-      work_ready_r <= '0;
-      work_parked_r <= '0;
-      work_cta_r <= '0;
-      work_park_bar_r <= '0;
-      work_valid_r <= '0;
-      work_elected_r <= '0;
-      work_yield_r <= 1'b0;
-      work_arrive_r <= 1'b0;
-      to_read_r <= '0;
-      read_valid_r <= 1'b0;
-      read_bar_r <= '0;
-      resp_valid_r <= 1'b0;
-      resp_r <= '0;
     end else begin
       live_r <= live_nxt;
       active_r <= active_nxt;
@@ -674,121 +554,66 @@ module cws_div_barrier
       bar_valid_r <= bar_valid_nxt;
       elected_r <= elected_nxt;
       slots_r <= slots_nxt;
-      state_r <= state_nxt;
-      work_warp_r <= work_warp_nxt;
-      work_pc_r <= work_pc_nxt;
-      work_target_r <= work_target_nxt;
-      work_other_pc_r <= work_other_pc_nxt;
-      work_mask_r <= work_mask_nxt;
-      work_barrier_r <= work_barrier_nxt;
-      work_merge_r <= work_merge_nxt;
-      work_taken_r <= work_taken_nxt;
-      work_live_r <= work_live_nxt;
-      work_ready_r <= work_ready_nxt;
-      work_parked_r <= work_parked_nxt;
-      work_cta_r <= work_cta_nxt;
-      work_park_bar_r <= work_park_bar_nxt;
-      work_valid_r <= work_valid_nxt;
-      work_elected_r <= work_elected_nxt;
-      work_yield_r <= work_yield_nxt;
-      work_arrive_r <= work_arrive_nxt;
-      to_read_r <= to_read_nxt;
-      read_valid_r <= read_valid_nxt;
-      read_bar_r <= read_bar_nxt;
-      resp_valid_r <= resp_valid_nxt;
-      resp_r <= resp_nxt;
     end
   end
-
-  // Barrier masks, one row per warp and barrier
-  cws_sram_1rw #(
-      .DEPTH(BAR_RAM_DEPTH),
-      .WIDTH(NUM_LANES)
-  ) u_bar_ram (
-      .i_clk   (i_clk),
-      .i_enable(bar_enable),
-      .i_write (bar_write),
-      .i_addr  (bar_addr),
-      .i_wdata (bar_wdata),
-      .o_rdata (bar_rdata)
-  );
-
-  // Thread pcs, one row per warp
-  cws_sram_1rw #(
-      .DEPTH(NUM_WARPS),
-      .WIDTH(PC_ROW_W)
-  ) u_pc_ram (
-      .i_clk   (i_clk),
-      .i_enable(pc_enable),
-      .i_write (pc_write),
-      .i_addr  (pc_addr),
-      .i_wdata (pc_wdata),
-      .o_rdata (pc_rdata)
-  );
 
   // Outputs
   assign o_resp_valid = resp_valid_r;
   assign o_resp = resp_r;
   assign o_active_mask = active_r;
 
-  // The request mask is only compared with the active mask by an assertion
+  // The request mask is only compared with the active mask by an assertion,
+  // and the group stage no longer needs the election's inputs
   logic unused_request;
+  logic unused_group_fields;
   assign unused_request = ^i_ctrl.mask;
+  assign unused_group_fields = s4_work_r.yield ^ (^s4_work_r.last);
 
   // Assertions
 `ifndef SYNTHESIS
-  // Checker model of both RAMs, written beside every RAM write. A row
-  // counts as written only after a write since the warp's launch.
-  lanes_t [NUM_WARPS-1:0][NUM_CBARRIERS-1:0] check_bar_r;
+  // Shadow of the writes since each launch, a request's age in cycles
+  // since its accept, and the cycles of ready low in a row
   logic [NUM_WARPS-1:0][NUM_CBARRIERS-1:0] check_bar_written_r;
-  pc_row_t [NUM_WARPS-1:0] check_pc_r;
   lanes_t [NUM_WARPS-1:0] check_pc_written_r;
-  logic check_bar_read_r;
-  logic [BAR_ADDR_W-1:0] check_bar_addr_r;
-  logic check_busy_r;
-  logic [WARP_W-1:0] check_warp_r;
-  logic [7:0] check_age_r;
+  logic [NUM_WARPS-1:0] check_busy_r;
+  logic [NUM_WARPS-1:0][3:0] check_age_r;
+  logic [3:0] check_ready_low_r;
   logic [NUM_WARPS-1:0][NUM_CBARRIERS-1:0] check_named;
   logic [NUM_WARPS-1:0][NUM_CBARRIERS-1:0] check_blocked;
-  lanes_t check_pc_match;
+  logic [NUM_WARPS-1:0] check_in_stage;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       check_bar_written_r <= '0;
       check_pc_written_r <= '0;
-      check_bar_read_r <= 1'b0;
-      check_bar_addr_r <= '0;
-      check_busy_r <= 1'b0;
-      check_warp_r <= '0;
+      check_busy_r <= '0;
       check_age_r <= '0;
+      check_ready_low_r <= '0;
     end else begin
-      if (bar_enable && bar_write) begin
-        check_bar_r[bar_addr[BAR_ADDR_W-1:CBAR_W]][bar_addr[CBAR_W-1:0]] <= bar_wdata;
-        check_bar_written_r[bar_addr[BAR_ADDR_W-1:CBAR_W]][bar_addr[CBAR_W-1:0]] <= 1'b1;
+      if (set_valid) begin
+        check_bar_written_r[i_ctrl.warp][i_ctrl.barrier] <= 1'b1;
       end
-      if (pc_enable && pc_write) begin
-        for (int l = 0; l < NUM_LANES; l++) begin
-          if (work_merge_r[l]) begin
-            check_pc_r[pc_addr][l] <= pc_wdata[l];
-          end
-        end
-        check_pc_written_r[pc_addr] <= check_pc_written_r[pc_addr] | work_merge_r;
+      if (mask_write) begin
+        check_bar_written_r[s1_work_r.warp][s1_barrier_r] <= 1'b1;
+      end
+      if (pc_write) begin
+        check_pc_written_r[s1_work_r.warp] <= check_pc_written_r[s1_work_r.warp] | s1_merge_r;
       end
       if (i_launch_valid) begin
         check_bar_written_r[i_launch_warp] <= '0;
         check_pc_written_r[i_launch_warp]  <= '0;
       end
-      check_bar_read_r <= bar_enable && !bar_write;
-      check_bar_addr_r <= bar_addr;
-      if (accept) begin
-        check_busy_r <= 1'b1;
-        check_warp_r <= i_ctrl.warp;
-        check_age_r  <= '0;
-      end else if (o_resp_valid) begin
-        check_busy_r <= 1'b0;
-      end else if (check_busy_r) begin
-        check_age_r <= check_age_r + 8'd1;
+      for (int w = 0; w < NUM_WARPS; w++) begin
+        if (accept && (i_ctrl.warp == WARP_W'(w))) begin
+          check_busy_r[w] <= 1'b1;
+          check_age_r[w]  <= 4'd1;
+        end else if (o_resp_valid && (o_resp.warp == WARP_W'(w))) begin
+          check_busy_r[w] <= 1'b0;
+        end else if (check_busy_r[w]) begin
+          check_age_r[w] <= check_age_r[w] + 4'd1;
+        end
       end
+      check_ready_low_r <= o_ctrl_ready ? 4'd0 : check_ready_low_r + 4'd1;
     end
   end
 
@@ -801,19 +626,35 @@ module cws_div_barrier
         for (int l = 0; l < NUM_LANES; l++) begin
           if (parked_r[w][l] && (park_bar_r[w][l] == CBAR_W'(n))) begin
             check_named[w][n] = 1'b1;
-          end else if (check_bar_r[w][n][l] && live_r[w][l]) begin
+          end else if (bar_mask_r[w][n][l] && live_r[w][l]) begin
             check_blocked[w][n] = 1'b1;
           end
         end
       end
     end
-    for (int l = 0; l < NUM_LANES; l++) begin
-      check_pc_match[l] = check_pc_written_r[work_warp_r][l] &&
-          (pc_rdata[l] == check_pc_r[work_warp_r][l]);
+  end
+
+  // Warps held in a stage, the hold register or the answer register
+  always_comb begin
+    check_in_stage = '0;
+    if (s1_valid_r) begin
+      check_in_stage[s1_work_r.warp] = 1'b1;
+    end
+    if (s2_valid_r) begin
+      check_in_stage[s2_work_r.warp] = 1'b1;
+    end
+    if (s3_valid_r) begin
+      check_in_stage[s3_work_r.warp] = 1'b1;
+    end
+    if (s4_valid_r) begin
+      check_in_stage[s4_work_r.warp] = 1'b1;
+    end
+    if (hold_valid_r) begin
+      check_in_stage[hold_r.warp] = 1'b1;
     end
   end
 
-  // Handshake
+  // Handshake and timing
   a_ready_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_ctrl_ready);
 
@@ -825,15 +666,20 @@ module cws_div_barrier
 
   a_answer_has_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_resp_valid |-> check_busy_r && (o_resp.warp == check_warp_r));
+    o_resp_valid |-> check_busy_r[o_resp.warp]);
 
-  a_one_request_at_a_time :
+  a_quick_answer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    accept |-> !check_busy_r || o_resp_valid);
+    quick |=> o_resp_valid && (o_resp.warp == $past(
+      i_ctrl.warp
+  )) && (check_age_r[o_resp.warp] == 4'(QUICK_LATENCY)));
 
-  a_answer_in_time :
+  a_ready_low_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_ready_low_r <= 4'(MAX_READY_LOW));
+
+  a_hold_for_meeting :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    check_busy_r |-> check_age_r < 8'(RESOLVE_CYCLES));
+    hold_valid_nxt |-> s4_valid_r && (quick || hold_valid_r));
 
   a_answer_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -853,13 +699,19 @@ module cws_div_barrier
     exit_commit |-> (ready_r[i_ctrl.warp] | parked_r[i_ctrl.warp] | cta_r[i_ctrl.warp]) == '0);
 
   // Request against unit state
+  // A warp is never accepted, launched or issued while a stage or the hold
+  // register holds it, and never launched while its answer is out.
   a_request_mask :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_ctrl_valid |-> i_ctrl.mask == active_r[i_ctrl.warp]);
 
+  a_no_request_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> !check_in_stage[i_ctrl.warp]);
+
   a_no_launch_in_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_launch_valid && check_busy_r && !o_resp_valid |-> i_launch_warp != check_warp_r);
+    i_launch_valid |-> !check_in_stage[i_launch_warp] &&
+      !(o_resp_valid && (o_resp.warp == i_launch_warp)));
 
   a_no_launch_at_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -867,34 +719,31 @@ module cws_div_barrier
 
   a_no_issue_in_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_issue_valid && check_busy_r && !o_resp_valid |-> i_issue_warp != check_warp_r);
+    i_issue_valid |-> !check_in_stage[i_issue_warp]);
 
-  // RAMs return what was written since the launch
-  a_bar_ram_data :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r == STATE_CLASH) || (releasing && read_valid_r) |-> check_bar_read_r &&
-      check_bar_written_r[check_bar_addr_r[BAR_ADDR_W-1:CBAR_W]][check_bar_addr_r[CBAR_W-1:0]] &&
-      (bar_rdata == check_bar_r[check_bar_addr_r[BAR_ADDR_W-1:CBAR_W]][check_bar_addr_r[CBAR_W-1:0]]));
-
-  a_pc_ram_pick :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r == STATE_PICK) |-> ((group_pool & ~check_pc_match) == '0));
-
-  a_pc_ram_group :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    group_commit |-> ((group_pool & ~check_pc_match) == '0));
-
-  // Sequencer
-  a_release_reads_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    state_r != STATE_IDLE |-> ((to_read_r & ~work_valid_r) == '0));
+  // Pipeline
+  a_group_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) elect_valid == group_commit);
 
   a_group_in_pool :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     group_commit |-> (elect_group != '0) && ((elect_group & ~group_pool) == '0));
 
-  // Per-warp invariants
+  a_row_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s1_valid_r && s1_work_r.regroup |-> ((s1_work_r.ready | s1_work_r.parked | s1_work_r.cta) &
+      ~(check_pc_written_r[s1_work_r.warp] | s1_merge_r)) == '0);
+
+  a_check_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s1_valid_r && s1_check_r |-> check_bar_written_r[s1_work_r.warp][s1_barrier_r]);
+
+  // Per-warp invariants and the answer time
   for (genvar w = 0; w < NUM_WARPS; w++) begin : g_warp_check
+    a_answer_in_time :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      check_busy_r[w] |-> check_age_r[w] <= 4'(MAX_LATENCY));
+
     a_states_disjoint :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ((active_r[w] & ready_r[w]) | (active_r[w] & parked_r[w]) | (active_r[w] & cta_r[w]) |

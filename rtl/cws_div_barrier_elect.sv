@@ -1,12 +1,11 @@
 // Group election of the barrier build's divergence unit
 //
-// We pick the next group of a warp in three steps. While the ending group's
-// pcs are written, we mark the lanes of the new row that are away from the
-// yield pc. The candidate step then drops the yield pc when another pc is
-// ready and keeps the candidates after the previously elected thread if
+// We pick the next group of a warp in three pipelined steps, one request in
+// each. The candidate step drops the yield pc when another pc is in the
+// pool and keeps the candidates after the previously elected thread if
 // there are any. The pick step takes the first candidate and muxes out its
-// pc from the row, which the RAM holds at its output, and the group step
-// compares every lane with that pc.
+// pc, and the group step compares every lane of the pool with that pc. The
+// warp's row travels with its request.
 
 module cws_div_barrier_elect
   import cws_pkg::*;
@@ -15,14 +14,13 @@ module cws_div_barrier_elect
 ) (
     input  logic                           i_clk,
     input  logic                           i_rst_n,
-    input  logic                           i_prepare,
-    input  logic [NUM_LANES-1:0][PC_W-1:0] i_new_row,
-    input  logic [     PC_W-1:0]           i_yield_pc,
     input  logic                           i_start,
     input  logic [NUM_LANES-1:0]           i_pool,
     input  logic                           i_yield,
+    input  logic [NUM_LANES-1:0]           i_moved,
     input  logic [   LANE_W-1:0]           i_last,
-    input  logic [NUM_LANES-1:0][PC_W-1:0] i_pc_row,
+    input  logic [NUM_LANES-1:0][PC_W-1:0] i_row,
+    input  logic [NUM_LANES-1:0]           i_group_pool,
     output logic                           o_valid,
     output logic [NUM_LANES-1:0]           o_group,
     output logic [   LANE_W-1:0]           o_elected,
@@ -30,34 +28,28 @@ module cws_div_barrier_elect
 );
 
   // Candidate step
-  logic [NUM_LANES-1:0]                moved;
-  logic [NUM_LANES-1:0]                moved_r;
   logic [NUM_LANES-1:0]                moved_pool;
   logic [NUM_LANES-1:0]                candidates;
   logic [NUM_LANES-1:0]                after_last;
   logic [NUM_LANES-1:0]                late;
   logic [NUM_LANES-1:0]                search;
-  logic                                search_valid_r;
-  logic [NUM_LANES-1:0]                search_r;
-  logic [NUM_LANES-1:0]                pool_r;
 
   // Pick step
+  logic                                pick_valid_r;
+  logic [NUM_LANES-1:0]                search_r;
+  logic [NUM_LANES-1:0][     PC_W-1:0] pick_row_r;
   logic [NUM_LANES-1:0]                seen;
   logic [NUM_LANES-1:0]                first;
   logic [   LANE_W-1:0]                first_index;
   logic [     PC_W-1:0]                first_pc;
   logic [   LANE_W-1:0][NUM_LANES-1:0] index_lanes;
   logic [     PC_W-1:0][NUM_LANES-1:0] pc_lanes;
-  logic                                pick_valid_r;
+
+  // Group step
+  logic                                group_valid_r;
   logic [   LANE_W-1:0]                elected_r;
   logic [     PC_W-1:0]                pc_r;
-
-  // Lanes away from the yield pc, from the row as it is written
-  always_comb begin
-    for (int l = 0; l < NUM_LANES; l++) begin
-      moved[l] = (i_new_row[l] != i_yield_pc);
-    end
-  end
+  logic [NUM_LANES-1:0][     PC_W-1:0] group_row_r;
 
   // Candidates
   always_comb begin
@@ -66,7 +58,7 @@ module cws_div_barrier_elect
     end
   end
 
-  assign moved_pool = i_pool & moved_r;
+  assign moved_pool = i_pool & i_moved;
   assign candidates = (i_yield && (moved_pool != '0)) ? moved_pool : i_pool;
   assign late = candidates & after_last;
   assign search = (late != '0) ? late : candidates;
@@ -93,88 +85,64 @@ module cws_div_barrier_elect
     end
     for (int p = 0; p < PC_W; p++) begin
       for (int l = 0; l < NUM_LANES; l++) begin
-        pc_lanes[p][l] = first[l] && i_pc_row[l][p];
+        pc_lanes[p][l] = first[l] && pick_row_r[l][p];
       end
       first_pc[p] = |pc_lanes[p];
     end
   end
 
+  // Stage registers
+  // The data registers load in every cycle and count only behind a valid.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      moved_r <= '0;
-      search_valid_r <= 1'b0;
-      search_r <= '0;
-      pool_r <= '0;
-      pick_valid_r <= 1'b0;
-      elected_r <= '0;
-      pc_r <= '0;
+      pick_valid_r  <= 1'b0;
+      group_valid_r <= 1'b0;
     end else begin
-      if (i_prepare) begin
-        moved_r <= moved;
-      end
-      search_valid_r <= i_start;
-      if (i_start) begin
-        search_r <= search;
-        pool_r   <= i_pool;
-      end
-      pick_valid_r <= search_valid_r;
-      if (search_valid_r) begin
-        elected_r <= first_index;
-        pc_r <= first_pc;
-      end
+      pick_valid_r  <= i_start;
+      group_valid_r <= pick_valid_r;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    search_r    <= search;
+    pick_row_r  <= i_row;
+    elected_r   <= first_index;
+    pc_r        <= first_pc;
+    group_row_r <= pick_row_r;
   end
 
   // Group
   always_comb begin
     for (int l = 0; l < NUM_LANES; l++) begin
-      o_group[l] = pool_r[l] && (i_pc_row[l] == pc_r);
+      o_group[l] = i_group_pool[l] && (group_row_r[l] == pc_r);
     end
   end
 
-  assign o_valid   = pick_valid_r;
+  assign o_valid   = group_valid_r;
   assign o_elected = elected_r;
   assign o_pc      = pc_r;
 
   // Assertions
 `ifndef SYNTHESIS
-  // Checker copy of the yield pc, to compare the row read for the election
-  // with the marks taken from the row that was written
-  logic [     PC_W-1:0] check_yield_pc_r;
-  logic [NUM_LANES-1:0] check_moved;
+  logic [NUM_LANES-1:0] check_pool_r;
 
   always_ff @(posedge i_clk) begin
-    if (i_prepare) begin
-      check_yield_pc_r <= i_yield_pc;
-    end
-  end
-
-  always_comb begin
-    for (int l = 0; l < NUM_LANES; l++) begin
-      check_moved[l] = (i_pc_row[l] != check_yield_pc_r);
-    end
+    check_pool_r <= i_pool;
   end
 
   a_start_has_pool :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> (i_pool != '0));
-
-  a_one_at_a_time :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_start |-> !search_valid_r && !pick_valid_r);
 
   a_search_in_pool :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_start |-> (search != '0) && ((search & ~i_pool) == '0));
 
   a_one_elected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) search_valid_r |-> $onehot(first));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_valid_r |-> $onehot(first));
 
-  a_moved_row :
+  a_elected_in_pool :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    search_valid_r |-> ((moved_r ^ check_moved) & pool_r) == '0);
-
-  a_row_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_valid_r |-> $stable(i_pc_row));
+    pick_valid_r |-> ((first & ~check_pool_r) == '0));
 
   a_elected_in_group :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> o_group[o_elected]);

@@ -1,5 +1,5 @@
 rtl/cws_pkg.sv
-rtl/cws_sram_1rw.sv
+rtl/cws_div_barrier_release.sv
 rtl/cws_div_barrier_elect.sv
 rtl/cws_div_barrier.sv
 dv/unit/div_barrier/cws_barrier_ref_pkg.sv

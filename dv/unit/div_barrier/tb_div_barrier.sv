@@ -8,7 +8,11 @@ module tb_div_barrier;
   localparam int MAX_CYCLES = 3_000_000;
   localparam int RANDOM_REQUESTS = 25_000;
   localparam int RESETS = 5;
-  localparam int RESP_LIMIT = 64;
+  localparam int QUICK_LATENCY = 1;
+  localparam int REGROUP_LATENCY = 5;
+  localparam int MAX_LATENCY = 6;
+  localparam int MAX_READY_LOW = 4;
+  localparam int FULL_PIPELINE = 4;
   localparam int HOLD_LIMIT = 4_000;
   localparam int MAX_ERRORS = 25;
   localparam int MAX_HISTORIES = 6;
@@ -42,6 +46,11 @@ module tb_div_barrier;
     COV_ISSUE_IN_FLIGHT,
     COV_HELD_REQUEST,
     COV_TAKEN_ON_ANSWER,
+    COV_OVERLAP,
+    COV_FULL_PIPELINE,
+    COV_HELD_ANSWER,
+    COV_READY_LOW_RUN,
+    COV_RESET_OVERLAP,
     NUM_COV
   } cover_e;
 
@@ -91,21 +100,27 @@ module tb_div_barrier;
   string           history         [NUM_WARPS] [$];
   int              run_issues      [NUM_WARPS];
 
-  // Scoreboard of the request in flight
+  // Scoreboard of the requests in flight, at most one a warp
   int              histories_shown;
   longint          cycle;
   int              reset_edges;
-  bit              in_flight;
-  ctrl_req_t       flight_req;
-  longint          flight_start;
+  bit              in_flight       [NUM_WARPS];
+  ctrl_req_t       flight_req      [NUM_WARPS];
+  longint          flight_start    [NUM_WARPS];
+  bit              flight_quick    [NUM_WARPS];
+  int              answer_latency  [NUM_WARPS];
+  int              flights;
   int              held_cycles;
+  int              ready_low_run;
+  int              max_ready_low;
   bit              accepted;
+  int              accepted_warp;
   bit              answered;
   int              answer_warp;
   bit              answer_ok;
   ctrl_resp_t      answer_exp;
   ctrl_resp_t      last_resp;
-  int              lost_warp;
+  int              lost_warps      [        $];
   int              requests;
 
   // Issue trace of the directed programs
@@ -212,6 +227,23 @@ module tb_div_barrier;
     if (latency > max_latency) max_latency = latency;
   endfunction
 
+  // Requests answered in the cycle after the accept: a uniform BRA or a
+  // BSSY on a barrier that is not valid, neither due to yield, a last
+  // EXIT, an unknown opcode and any request of a warp with no live thread
+  function automatic bit quick_request(ctrl_req_t req);
+    cws_barrier_warp warp = model[int'(req.warp)];
+    lanes_t group = warp.active();
+    lanes_t taken = req.taken & group;
+    bit yield_due = warp.slots >= SLOT_LIMIT;
+    if (!known_opcode(req.opcode) || warp.live() == '0) return 1'b1;
+    case (req.opcode)
+      CTRL_BRA:  return (taken == group || taken == '0) && !yield_due;
+      CTRL_BSSY: return !warp.barrier_valid[int'(req.barrier)] && !yield_due;
+      CTRL_EXIT: return (warp.live() & ~group) == '0;
+      default:   return 1'b0;
+    endcase
+  endfunction
+
   // Checks of one clock edge
   // Outputs are sampled at the edge, before the unit updates.
   function automatic void check_edge();
@@ -220,9 +252,9 @@ module tb_div_barrier;
     int w;
     int latency;
     cycle++;
-    accepted  = 1'b0;
-    answered  = 1'b0;
-    lost_warp = -1;
+    accepted = 1'b0;
+    answered = 1'b0;
+    lost_warps.delete();
     check.watchdog(int'(cycle), MAX_CYCLES);
 
     // Reset
@@ -230,12 +262,16 @@ module tb_div_barrier;
     if (!rst_n) begin
       if (ctrl_ready !== 1'b0) error("ready not low in reset");
       if (reset_edges > 0 && resp_valid !== 1'b0) error("answer during reset");
-      if (in_flight) covered[COV_RESET_IN_FLIGHT]++;
+      if (flights > 0) covered[COV_RESET_IN_FLIGHT]++;
+      if (flights > 1) covered[COV_RESET_OVERLAP]++;
       reset_edges++;
-      in_flight   = 1'b0;
+      flights = 0;
       held_cycles = 0;
+      ready_low_run = 0;
       for (int i = 0; i < NUM_WARPS; i++) begin
+        in_flight[i] = 1'b0;
         known[i] = 1'b0;
+        model[i].launch('0);
         flush_issues(i);
         if (reset_edges == 1) note(i, "reset");
       end
@@ -243,43 +279,83 @@ module tb_div_barrier;
     end
     reset_edges = 0;
 
+    // Ready stays low only while an answer is held
+    if (ctrl_ready === 1'b0) begin
+      ready_low_run++;
+      if (ready_low_run == 2) covered[COV_READY_LOW_RUN]++;
+      if (ready_low_run > max_ready_low) max_ready_low = ready_low_run;
+      if (ready_low_run > MAX_READY_LOW) begin
+        error($sformatf("ready low for %0d cycles in a row", ready_low_run));
+      end
+    end else begin
+      ready_low_run = 0;
+    end
+
     // Answer
     if (resp_valid === 1'b1) begin
-      if (!in_flight) begin
+      w = int'(resp.warp);
+      if (!in_flight[w]) begin
         error($sformatf("answer without a request: %s", resp_text(resp)));
       end else begin
-        w = int'(flight_req.warp);
-        latency = int'(cycle - flight_start);
-        exp = model[w].resolve(flight_req, info);
-        count_answer(flight_req, exp, info, latency);
+        latency = int'(cycle - flight_start[w]);
+        answer_latency[w] = latency;
+        if (flight_quick[w] && latency != QUICK_LATENCY) begin
+          mismatch(w, $sformatf(
+                   "%s answered after %0d cycles, expected %0d",
+                   req_text(
+                       flight_req[w]
+                   ),
+                   latency,
+                   QUICK_LATENCY
+                   ));
+        end else if (!flight_quick[w] && (latency < REGROUP_LATENCY || latency > MAX_LATENCY)) begin
+          mismatch(w, $sformatf(
+                   "%s answered after %0d cycles, expected %0d to %0d",
+                   req_text(
+                       flight_req[w]
+                   ),
+                   latency,
+                   REGROUP_LATENCY,
+                   MAX_LATENCY
+                   ));
+        end
+        if (latency > REGROUP_LATENCY) covered[COV_HELD_ANSWER]++;
+        exp = model[w].resolve(flight_req[w], info);
+        count_answer(flight_req[w], exp, info, latency);
         note(w, $sformatf("    answer %s after %0d cycles", resp_text(resp), latency));
         answered = 1'b1;
         answer_warp = w;
         answer_exp = exp;
         answer_ok = (resp === exp);
         last_resp = resp;
-        in_flight = 1'b0;
+        in_flight[w] = 1'b0;
+        flights--;
         if (!answer_ok) begin
-          mismatch(w, $sformatf(
-                   "%s: got %s, expected %s", req_text(flight_req), resp_text(resp), resp_text(exp)
-                   ));
+          mismatch(
+              w, $sformatf(
+              "%s: got %s, expected %s", req_text(flight_req[w]), resp_text(resp), resp_text(exp)));
         end
       end
     end else if (resp_valid !== 1'b0) begin
       error("answer valid unknown");
-    end else if (in_flight && cycle - flight_start >= longint'(RESP_LIMIT)) begin
-      w = int'(flight_req.warp);
-      mismatch(w, $sformatf("no answer within %0d cycles to %s", RESP_LIMIT, req_text(flight_req)));
-      in_flight = 1'b0;
-      known[w]  = 1'b0;
-      lost_warp = w;
+    end
+    for (int i = 0; i < NUM_WARPS; i++) begin
+      if (in_flight[i] && cycle - flight_start[i] > longint'(MAX_LATENCY)) begin
+        mismatch(i, $sformatf(
+                 "no answer within %0d cycles to %s", MAX_LATENCY, req_text(flight_req[i])));
+        in_flight[i] = 1'b0;
+        flights--;
+        known[i] = 1'b0;
+        lost_warps.push_back(i);
+      end
     end
 
     // Active masks
-    // A warp keeps its group while its request is resolved and shows the
-    // next group from the cycle of the answer.
+    // A warp keeps its group until its request is answered and shows the
+    // next group from the cycle of the answer. A held answer comes a cycle
+    // after the new group is written, so a warp in flight is not checked.
     for (int i = 0; i < NUM_WARPS; i++) begin
-      if (!known[i] || bad[i] || cycle < mask_from[i]) continue;
+      if (!known[i] || bad[i] || in_flight[i] || cycle < mask_from[i]) continue;
       if (active_mask[i] !== model[i].active()) begin
         mismatch(i, $sformatf("active mask %h, expected %h", active_mask[i], model[i].active()));
         known[i] = 1'b0;
@@ -289,8 +365,8 @@ module tb_div_barrier;
     // Launch
     if (launch_valid) begin
       w = int'(launch_warp);
-      if (in_flight && int'(flight_req.warp) == w) error("testbench launched the warp in flight");
-      if (in_flight) covered[COV_LAUNCH_IN_FLIGHT]++;
+      if (in_flight[w]) error("testbench launched the warp in flight");
+      if (flights > 0) covered[COV_LAUNCH_IN_FLIGHT]++;
       model[w].launch(launch_mask);
       known[w] = 1'b1;
       bad[w] = 1'b0;
@@ -303,8 +379,8 @@ module tb_div_barrier;
     // Issue
     if (issue_valid) begin
       w = int'(issue_warp);
-      if (in_flight && int'(flight_req.warp) == w) error("testbench issued for the warp in flight");
-      if (in_flight) covered[COV_ISSUE_IN_FLIGHT]++;
+      if (in_flight[w]) error("testbench issued for the warp in flight");
+      if (flights > 0) covered[COV_ISSUE_IN_FLIGHT]++;
       model[w].issue();
       run_issues[w]++;
       if (tracing) trace_masks.push_back(active_mask[w]);
@@ -312,16 +388,21 @@ module tb_div_barrier;
 
     // Request
     if (ctrl_valid && ctrl_ready === 1'b1) begin
-      if (in_flight) error("request taken while another is in flight");
-      if (answered) covered[COV_TAKEN_ON_ANSWER]++;
       w = int'(ctrl.warp);
+      if (in_flight[w]) error($sformatf("testbench sent a second request of warp %0d", w));
+      if (answered) covered[COV_TAKEN_ON_ANSWER]++;
+      if (flights > 0) covered[COV_OVERLAP]++;
+      if (flights >= FULL_PIPELINE) covered[COV_FULL_PIPELINE]++;
       flush_issues(w);
       note(w, $sformatf("  %s", req_text(ctrl)));
-      in_flight    = 1'b1;
-      flight_req   = ctrl;
-      flight_start = cycle;
-      accepted     = 1'b1;
-      held_cycles  = 0;
+      in_flight[w]    = 1'b1;
+      flight_req[w]   = ctrl;
+      flight_start[w] = cycle;
+      flight_quick[w] = quick_request(ctrl);
+      flights++;
+      accepted      = 1'b1;
+      accepted_warp = w;
+      held_cycles   = 0;
       requests++;
     end else if (ctrl_valid) begin
       if (ctrl_ready !== 1'b0) error("ready unknown");
@@ -336,7 +417,10 @@ module tb_div_barrier;
 
   always @(posedge clk) check_edge();
 
-  // The driver acts just after the edge, once the checks of the edge are done
+  // The driver acts just after the edge, once the checks of the edge are done.
+  // It assigns with blocking statements, because a task that drives a
+  // signal right after another task cleared it in the same time step lost
+  // its value to the clear under the simulator's scheduling.
   task automatic tick();
     @(posedge clk);
     #1;
@@ -356,23 +440,23 @@ module tb_div_barrier;
 
   // Directed helpers
   task automatic launch(int w, lanes_t mask);
-    launch_valid <= 1'b1;
-    launch_warp  <= WARP_W'(w);
-    launch_mask  <= mask;
+    launch_valid = 1'b1;
+    launch_warp  = WARP_W'(w);
+    launch_mask  = mask;
     tick();
-    launch_valid <= 1'b0;
-    launch_warp  <= WARP_W'($urandom);
-    launch_mask  <= random_lanes();
+    launch_valid = 1'b0;
+    launch_warp  = WARP_W'($urandom);
+    launch_mask  = random_lanes();
   endtask
 
   task automatic issue(int w, int count);
     repeat (count) begin
-      issue_valid <= 1'b1;
-      issue_warp  <= WARP_W'(w);
+      issue_valid = 1'b1;
+      issue_warp  = WARP_W'(w);
       tick();
     end
-    issue_valid <= 1'b0;
-    issue_warp  <= WARP_W'($urandom);
+    issue_valid = 1'b0;
+    issue_warp  = WARP_W'($urandom);
   endtask
 
   function automatic ctrl_req_t make_req(int w, logic [OPCODE_W-1:0] opcode, logic [PC_W-1:0] pc,
@@ -393,16 +477,16 @@ module tb_div_barrier;
   task automatic send(ctrl_req_t req, output ctrl_resp_t got);
     issue(int'(req.warp), 1);
     repeat ($urandom_range(2)) tick();
-    ctrl_valid <= 1'b1;
-    ctrl <= req;
+    ctrl_valid = 1'b1;
+    ctrl = req;
     do tick(); while (!accepted);
-    ctrl_valid <= 1'b0;
-    ctrl <= ctrl_req_t'({$urandom, $urandom, $urandom, $urandom});
-    while (!answered) begin
+    ctrl_valid = 1'b0;
+    ctrl = ctrl_req_t'({$urandom, $urandom, $urandom, $urandom});
+    while (!(answered && answer_warp == int'(req.warp))) begin
       tick();
-      if (!in_flight && !answered) break;
+      if (!in_flight[int'(req.warp)] && !(answered && answer_warp == int'(req.warp))) break;
     end
-    got = answered ? last_resp : '0;
+    got = (answered && answer_warp == int'(req.warp)) ? last_resp : '0;
     tick();
   endtask
 
@@ -798,6 +882,221 @@ module tb_div_barrier;
     expect_resp(got, DIV_RESUME, 0, FAULT_NONE, "pc wraps around");
   endtask
 
+  // Every warp runs the same program at once
+  // Each cycle one warp issues and one control micro-op is offered, so the
+  // warps' regroups overlap in the unit. Every warp's trace must equal the
+  // trace of the same program run alone.
+  typedef enum int {
+    C_RUN,
+    C_QUEUED,
+    C_FLIGHT,
+    C_DONE
+  } concurrent_e;
+
+  logic   [PC_W-1:0] warp_pcs  [NUM_WARPS][$];
+  lanes_t            warp_masks[NUM_WARPS][$];
+
+  task automatic run_concurrent(lanes_t mask, logic [PC_W-1:0] start_pc, logic [PC_W-1:0] stop_pc);
+    concurrent_e state[NUM_WARPS];
+    logic [PC_W-1:0] pc[NUM_WARPS];
+    longint offer_at[NUM_WARPS];
+    int port = -1;
+    int next_issue = 0;
+    int w;
+    bit busy = 1'b1;
+    longint limit = cycle + 20_000;
+
+    for (int i = 0; i < NUM_WARPS; i++) begin
+      launch(i, mask);
+      state[i] = C_RUN;
+      pc[i] = start_pc;
+      warp_pcs[i].delete();
+      warp_masks[i].delete();
+    end
+
+    while (busy && cycle < limit) begin
+      // One issue, from the next warp in turn that runs
+      issue_valid = 1'b0;
+      issue_warp  = WARP_W'($urandom);
+      for (int k = 0; k < NUM_WARPS; k++) begin
+        w = (next_issue + k) % NUM_WARPS;
+        if (state[w] != C_RUN) continue;
+        issue_valid = 1'b1;
+        issue_warp  = WARP_W'(w);
+        warp_pcs[w].push_back(pc[w]);
+        warp_masks[w].push_back(active_mask[w]);
+        if (code.exists(pc[w])) begin
+          state[w] = C_QUEUED;
+          offer_at[w] = cycle + 1 + longint'($urandom_range(1));
+        end else begin
+          pc[w]++;
+          if (pc[w] == stop_pc) state[w] = C_DONE;
+        end
+        next_issue = (w + 1) % NUM_WARPS;
+        break;
+      end
+
+      // One request on the port, held until it is taken
+      if (port < 0) begin
+        ctrl_valid = 1'b0;
+        for (int k = 0; k < NUM_WARPS; k++) begin
+          w = (next_issue + k) % NUM_WARPS;
+          if (state[w] != C_QUEUED || offer_at[w] > cycle) continue;
+          port = w;
+          ctrl_valid = 1'b1;
+          ctrl = make_req(
+              w,
+              code[pc[w]].opcode,
+              pc[w],
+              code[pc[w]].target,
+              code[pc[w]].barrier,
+              code[pc[w]].taken
+          );
+          break;
+        end
+      end
+      tick();
+
+      if (accepted) begin
+        state[accepted_warp] = C_FLIGHT;
+        port = -1;
+        ctrl_valid = 1'b0;
+      end
+      if (answered) begin
+        w = answer_warp;
+        if (last_resp.kind == DIV_EXIT || last_resp.kind == DIV_FAULT ||
+            last_resp.pc == stop_pc) begin
+          state[w] = C_DONE;
+        end else begin
+          state[w] = C_RUN;
+          pc[w] = last_resp.pc;
+        end
+      end
+      busy = 1'b0;
+      foreach (state[i]) if (state[i] != C_DONE) busy = 1'b1;
+    end
+    issue_valid = 1'b0;
+    ctrl_valid  = 1'b0;
+    if (busy) error("concurrent programs did not finish");
+    repeat (MAX_LATENCY + 1) tick();
+  endtask
+
+  // Runs a program alone on warp 0 and then on every warp at once
+  task automatic check_concurrent(lanes_t mask, logic [PC_W-1:0] start_pc, logic [PC_W-1:0] stop_pc,
+                                  string what);
+    step_t saved[logic [PC_W-1:0]] = code;
+    ctrl_resp_t last;
+    logic [PC_W-1:0] pcs[$];
+    lanes_t masks[$];
+
+    launch(0, mask);
+    run_program(0, start_pc, stop_pc, last, pcs, masks);
+    code = saved;
+    run_concurrent(mask, start_pc, stop_pc);
+    for (int w = 0; w < NUM_WARPS; w++) begin
+      expect_trace(warp_pcs[w], warp_masks[w], pcs, masks, $sformatf("%s, warp %0d", what, w));
+    end
+    code.delete();
+  endtask
+
+  task automatic test_concurrent();
+    lanes_t low = lanes_of(0, 3);
+    lanes_t high = lanes_of(4, 7);
+    lanes_t pair = lanes_of(4, 5);
+
+    // The example of the specification
+    put(10, CTRL_BSSY, 0, 0);
+    put(11, CTRL_BRA, 14, 0, low);
+    put(13, CTRL_BRA, 15);
+    put(15, CTRL_BSYNC, 0, 0);
+    check_concurrent(low | high, 10, 17, "example on every warp");
+
+    // Nested regions, a CTA arrival from two groups and a partial EXIT
+    put(30, CTRL_BSSY, 0, 0);
+    put(31, CTRL_BRA, 40, 0, low);
+    put(32, CTRL_BSSY, 0, 1);
+    put(33, CTRL_BRA, 36, 0, pair);
+    put(35, CTRL_BRA, 37);
+    put(37, CTRL_BSYNC, 0, 1);
+    put(38, CTRL_BAR);
+    put(39, CTRL_BRA, 44);
+    put(41, CTRL_BAR);
+    put(42, CTRL_BRA, 44);
+    put(44, CTRL_BSYNC, 0, 0);
+    put(46, CTRL_BRA, 48, 0, lane(1) | lane(6));
+    put(47, CTRL_EXIT);
+    put(49, CTRL_BSSY, 0, 2);
+    put(50, CTRL_BSYNC, 0, 2);
+    put(51, CTRL_EXIT);
+    check_concurrent(low | high, 30, 99, "nested regions on every warp");
+  endtask
+
+  // Regroups of four warps on consecutive cycles, then a quick request
+  // whose answer meets the first regroup's answer, which is held
+  task automatic test_held_answer();
+    ctrl_req_t req;
+    lanes_t low = lanes_of(0, 3);
+    lanes_t high = lanes_of(4, 7);
+    int quick = FULL_PIPELINE;
+
+    for (int w = 0; w <= quick + 1; w++) launch(w, low | high);
+    for (int w = 0; w <= quick + 1; w++) issue(w, 1);
+    for (int w = 0; w <= quick + 1; w++) begin
+      if (w < quick) req = make_req(w, CTRL_BRA, 100 + w, 200, 0, low);
+      else req = make_req(w, CTRL_BRA, 100 + w, 200, 0, ALL_LANES);
+      ctrl_valid = 1'b1;
+      ctrl = req;
+      do tick(); while (!accepted);
+    end
+    ctrl_valid = 1'b0;
+    repeat (MAX_LATENCY + 2) tick();
+    if (answer_latency[0] != MAX_LATENCY) begin
+      error($sformatf(
+            "first regroup answered after %0d cycles, expected it held to %0d",
+            answer_latency[0],
+            MAX_LATENCY
+            ));
+    end
+    if (answer_latency[quick] != QUICK_LATENCY) error("quick answer not in the next cycle");
+  endtask
+
+  // Reset with four regroups in flight, then a launch and a request in the
+  // first cycle after reset
+  task automatic test_reset_overlap();
+    lanes_t low = lanes_of(0, 3);
+    lanes_t high = lanes_of(4, 7);
+    ctrl_resp_t got;
+
+    for (int w = 0; w < FULL_PIPELINE; w++) launch(w, low | high);
+    for (int w = 0; w < FULL_PIPELINE; w++) issue(w, 1);
+    for (int w = 0; w < FULL_PIPELINE; w++) begin
+      ctrl_valid = 1'b1;
+      ctrl = make_req(w, w[0] ? CTRL_BSYNC : CTRL_BRA, 300 + w, 400, w, low);
+      do tick(); while (!accepted);
+    end
+    ctrl_valid = 1'b0;
+    rst_n = 1'b0;
+    tick();
+    rst_n = 1'b1;
+
+    // First cycle after reset: warp 0 launches, warp 1 has no live thread
+    launch_valid = 1'b1;
+    launch_warp = '0;
+    launch_mask = low | high;
+    ctrl_valid = 1'b1;
+    ctrl = make_req(1, CTRL_BRA, 500, 600, 0, low);
+    tick();
+    launch_valid = 1'b0;
+    if (!accepted) error("request not taken in the first cycle after reset");
+    ctrl_valid = 1'b0;
+    tick();
+    if (!answered || last_resp.kind != DIV_EXIT)
+      error("no EXIT for a warp with no live thread after reset");
+    tick();
+    send(make_req(0, CTRL_BRA, 510, 520, 0, high), got);
+    expect_resp(got, DIV_RESUME, 511, FAULT_NONE, "divergent branch after reset");
+  endtask
+
   // Random traffic over every warp
   typedef enum int {
     W_DEAD,
@@ -947,30 +1246,30 @@ module tb_div_barrier;
     end
 
     // Launch
-    launch_valid <= 1'b0;
-    launch_warp  <= WARP_W'($urandom);
-    launch_mask  <= random_lanes();
+    launch_valid = 1'b0;
+    launch_warp  = WARP_W'($urandom);
+    launch_mask  = random_lanes();
     for (int i = 0; i < NUM_WARPS; i++) begin
       if (phase[i] == W_DEAD && delay[i] == 0) choices.push_back(i);
     end
     if (choices.size() > 0 && $urandom_range(3) != 0) begin
       w = choices[$urandom_range(choices.size()-1)];
-      launch_valid <= 1'b1;
-      launch_warp  <= WARP_W'(w);
-      launch_mask  <= pick_launch_mask();
+      launch_valid = 1'b1;
+      launch_warp = WARP_W'(w);
+      launch_mask = pick_launch_mask();
       spins[w] = 0;
       start_group(w, ($urandom_range(19) == 0) ? '1 - PC_W'($urandom_range(40)) : $urandom);
     end
 
     // Issue
     choices.delete();
-    issue_valid <= 1'b0;
-    issue_warp  <= WARP_W'($urandom);
+    issue_valid = 1'b0;
+    issue_warp  = WARP_W'($urandom);
     for (int i = 0; i < NUM_WARPS; i++) if (phase[i] == W_RUN) choices.push_back(i);
     if (choices.size() > 0 && $urandom_range(9) != 0) begin
       w = choices[$urandom_range(choices.size()-1)];
-      issue_valid <= 1'b1;
-      issue_warp  <= WARP_W'(w);
+      issue_valid = 1'b1;
+      issue_warp = WARP_W'(w);
       if (body[w] > 0) begin
         body[w]--;
         group_pc[w]++;
@@ -986,26 +1285,26 @@ module tb_div_barrier;
     // The request stays on the port, unchanged, until it is taken.
     if (port_warp >= 0 && !accepted) return;
     port_warp = -1;
-    ctrl_valid <= 1'b0;
-    ctrl <= ctrl_req_t'({$urandom, $urandom, $urandom, $urandom});
+    ctrl_valid = 1'b0;
+    ctrl = ctrl_req_t'({$urandom, $urandom, $urandom, $urandom});
     if ($urandom_range(3) == 0) return;
     foreach (queue[i]) begin
       w = queue[i];
       if (offer_after[w] > cycle) continue;
       queue.delete(i);
-      port_warp = w;
-      ctrl_valid <= 1'b1;
-      ctrl       <= pending[w];
+      port_warp  = w;
+      ctrl_valid = 1'b1;
+      ctrl       = pending[w];
       break;
     end
   endtask
 
   // Follows the answers of the last edge
   function automatic void observe_random();
-    if (accepted) phase[int'(flight_req.warp)] = W_FLIGHT;
-    if (lost_warp >= 0) begin
-      phase[lost_warp] = W_DEAD;
-      delay[lost_warp] = 1;
+    if (accepted) phase[accepted_warp] = W_FLIGHT;
+    foreach (lost_warps[i]) begin
+      phase[lost_warps[i]] = W_DEAD;
+      delay[lost_warps[i]] = 1;
     end
     if (answered) begin
       if (!answer_ok || bad[answer_warp]) begin
@@ -1033,12 +1332,12 @@ module tb_div_barrier;
   endfunction
 
   task automatic reset_random();
-    rst_n <= 1'b0;
-    launch_valid <= 1'b0;
-    issue_valid <= 1'b0;
-    ctrl_valid <= 1'b0;
+    rst_n = 1'b0;
+    launch_valid = 1'b0;
+    issue_valid = 1'b0;
+    ctrl_valid = 1'b0;
     repeat (1 + $urandom_range(5)) tick();
-    rst_n <= 1'b1;
+    rst_n = 1'b1;
     queue.delete();
     port_warp = -1;
     for (int i = 0; i < NUM_WARPS; i++) begin
@@ -1061,8 +1360,8 @@ module tb_div_barrier;
       spins[i] = 0;
     end
 
-    while (requests - first < count || in_flight || port_warp >= 0) begin
-      reset_now = resets_done < RESETS && requests - first >= next_reset && in_flight;
+    while (requests - first < count || flights > 0 || port_warp >= 0) begin
+      reset_now = resets_done < RESETS && requests - first >= next_reset && flights > 1;
       if (reset_now && $urandom_range(3) == 0) begin
         reset_random();
         resets_done++;
@@ -1070,9 +1369,9 @@ module tb_div_barrier;
         continue;
       end
       if (requests - first >= count && port_warp < 0) begin
-        launch_valid <= 1'b0;
-        issue_valid  <= 1'b0;
-        ctrl_valid   <= 1'b0;
+        launch_valid = 1'b0;
+        issue_valid  = 1'b0;
+        ctrl_valid   = 1'b0;
       end else begin
         drive_random();
       end
@@ -1089,7 +1388,9 @@ module tb_div_barrier;
     automatic cover_e point;
     cycle = 0;
     requests = 0;
-    in_flight = 1'b0;
+    flights = 0;
+    max_ready_low = 0;
+    foreach (in_flight[w]) in_flight[w] = 1'b0;
     tracing = 1'b0;
     seed = seed_random();
     $display("seed %0d", seed);
@@ -1102,16 +1403,16 @@ module tb_div_barrier;
       mask_from[w] = 0;
       run_issues[w] = 0;
     end
-    rst_n <= 1'b0;
-    launch_valid <= 1'b0;
-    launch_warp <= '0;
-    launch_mask <= '0;
-    issue_valid <= 1'b0;
-    issue_warp <= '0;
-    ctrl_valid <= 1'b0;
-    ctrl <= '0;
+    rst_n = 1'b0;
+    launch_valid = 1'b0;
+    launch_warp = '0;
+    launch_mask = '0;
+    issue_valid = 1'b0;
+    issue_warp = '0;
+    ctrl_valid = 1'b0;
+    ctrl = '0;
     repeat (4) tick();
-    rst_n <= 1'b1;
+    rst_n = 1'b1;
     tick();
 
     test_example();
@@ -1123,6 +1424,9 @@ module tb_div_barrier;
     test_yield_alone();
     test_lock_holder();
     test_bad_ctrl();
+    test_concurrent();
+    test_held_answer();
+    test_reset_overlap();
     $display("directed: %0d requests, %0d errors", requests, check.errors);
 
     covered_directed = covered;
@@ -1131,6 +1435,7 @@ module tb_div_barrier;
     // Coverage
     $display("requests %0d, cycles %0d, max answer latency %0d, max barriers valid %0d", requests,
              cycle, max_latency, max_barriers);
+    $display("longest run of ready low %0d cycles", max_ready_low);
     for (int c = 0; c < NUM_COV; c++) begin
       point = cover_e'(c);
       $display("  %s %0d (random %0d)", point.name(), covered[c], covered[c] - covered_directed[c]);
