@@ -651,7 +651,9 @@ module cws_div_barrier_sva
 
   s_yield_due :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      accept && req_yield |=> entry_valid && (entry_warp == $past(i_ctrl.warp)) && entry_yield)
+      accept && req_yield |=> entry_valid && (entry_warp == $past(
+      i_ctrl.warp
+  )) && entry_yield)
   else $error("cws_div_barrier_sva: group went on after its slot count reached 64");
 
   s_yield_only_due :
