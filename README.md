@@ -257,8 +257,8 @@ the barrier build.
 | Issue to dispatch with no conflict | 3 cycles | 3 cycles for every one of 1,816 dispatches, in both builds | `make test` (`perf_latency`) |
 | Per-warp issue counts and active masks on divergent kernels against the model | exact match | exact in every test of both builds | `make test` |
 | Issue rate, mixed ALU and FMA work | none | 0.898 and 0.938 | `make test` (`perf_mixed_alu_fma`) |
-| Issue rate, divergent code (a short if/else every few micro-ops, a loop with varying trip counts), 16 warps, 20,000 cycles | none | 0.990 and 0.642 | `make test` (`perf_divergent`) |
-| Barrier build, same kernel: cycles in which the divergence unit is busy, and in which a control micro-op of another warp waits for it | none | 76.4% and 76.1% | `make test` (`perf_divergent`) |
+| Issue rate, divergent code (a short if/else every few micro-ops, a loop with varying trip counts), 16 warps, 20,000 cycles | at least 0.90 in the barrier build | 0.990 and 0.993 | `make test` (`perf_divergent`) |
+| Barrier build, same kernel: cycles in which the divergence unit's ready is low (an answer held), and in which a control micro-op waits for it | none | 3.7% and 1.6% | `make test` (`perf_divergent`) |
 | Line and branch coverage of the RTL, per build | 90% each | stack 99.6% of lines and 99.7% of branches, barrier 100.0% of both | `make coverage` |
 | Formal proofs, issue stage and load-store unit at the proof size, MMA unit at 16 lanes | all pass | 38 of 38: 16 issue-stage proofs (13 by induction, 2 bounded, 1 cover), 12 load-store unit proofs (4 by induction, 3 bounded, 5 covers) and 10 MMA unit proofs (4 by induction, 2 bounded, 4 covers) | `make formal` |
 | Read-order proof against its two planted bugs, and the load-store unit's MSHR and fill proofs against theirs | each bug fails its proof | all four caught: p01 and p02 fail `read_order.trace` (395 s and 876 s on a loaded machine), p03 and p04 fail `lsu_mshr.trace` and `lsu_fill.trace` | `make proof-strength` |
@@ -415,13 +415,23 @@ to 211.8 ps at the slow corner.
   lock, while the other members spin on it, livelocks the warp with no fault,
   and two groups inside one region after a lock hand-off fault with
   `FAULT_BARRIER_CLASH`. Both are software rules of the specification.
-- Barrier build: on divergent code the divergence unit is busy in about
-  three cycles of four, with a control micro-op of another warp waiting, so
-  `perf_divergent` issues at 0.642 against 0.990 in the stack build.
+- Barrier build: a regroup is answered five cycles after its accept, six
+  when its answer meets a quick one, against one cycle in the stack build.
+  After such a meeting the divergence unit's ready stays low for up to four
+  cycles, so it takes at least 5 requests in any 9 cycles rather than one
+  a cycle. `perf_divergent` is not limited by it.
+- Barrier build: the divergence unit keeps the thread pcs and barrier masks
+  in flops instead of five RAM macros, so that a regroup can start in every
+  cycle. The library has no enable flop, and the estimate in the
+  architecture document is about 14,200 um² against 6,414 um² of macros.
+- Barrier build: the interface specification's sections on the warp state
+  and on requests meeting on one warp still describe one regroup at a time
+  (design review row 35). The unit now overlaps the regroups of different
+  warps, with the order of answers between warps free.
 - Greedy-then-oldest can leave the youngest warps without a turn for a long
-  time. In `perf_divergent` warps 14 and 15 of the stack build and warp 15 of
-  the barrier build issued nothing in the 20,000 measured cycles. Loose
-  round-robin bounds the wait.
+  time. In `perf_divergent` warps 14 and 15 of the stack build issued
+  nothing in the 20,000 measured cycles, and warp 15 of the barrier build
+  issued 13 micro-ops. Loose round-robin bounds the wait.
 - Micro-ops for an SFU or LSU that keeps its ready low still wait in
   collectors and can fill all eight, as the specification allows. The
   outstanding limit holds a warp at issue only once 63 of its micro-ops of
