@@ -683,6 +683,13 @@ compare. The select stage has the arrival check and the candidate step,
 the pick stage the priority encoder and the pc multiplexer, and the group
 stage the compares and the write enables of the warp's state.
 
+In ``make synth DIVERGENCE=barrier`` at full size (netlist built for the
+2,150 ps period of every block) the unit's worst path has +496.8 ps of
+slack. It runs from the request's warp number in dispatch's control
+register through the warp's state to the answer register, which is the
+quick answer. The block's worst path, +200.2 ps, is outside the unit (a
+collector's age register to a register-file bank's address).
+
 Budgets
 -------
 
