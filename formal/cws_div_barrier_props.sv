@@ -54,22 +54,25 @@ endmodule
 module cws_div_barrier_contract
   import cws_pkg::*;
 (
-    input logic                                      i_clk,
-    input logic                                      i_rst_n,
-    input logic                                      i_launch_valid,
-    input logic       [   WARP_W-1:0]                i_launch_warp,
-    input logic                                      i_issue_valid,
-    input logic       [   WARP_W-1:0]                i_issue_warp,
-    input logic                                      i_ctrl_valid,
-    input logic                                      o_ctrl_ready,
-    input ctrl_req_t                                 i_ctrl,
-    input logic                                      o_resp_valid,
-    input ctrl_resp_t                                o_resp,
-    input logic       [NUM_WARPS-1:0][NUM_LANES-1:0] o_active_mask,
-    input logic       [          3:0]                stage_valid,
-    input logic       [          3:0][   WARP_W-1:0] stage_warp,
-    input logic                                      hold_valid,
-    input logic       [   WARP_W-1:0]                hold_warp
+    input logic                                          i_clk,
+    input logic                                          i_rst_n,
+    input logic                                          i_launch_valid,
+    input logic       [   WARP_W-1:0]                    i_launch_warp,
+    input logic                                          i_issue_valid,
+    input logic       [   WARP_W-1:0]                    i_issue_warp,
+    input logic                                          i_ctrl_valid,
+    input logic                                          o_ctrl_ready,
+    input ctrl_req_t                                     i_ctrl,
+    input logic                                          o_resp_valid,
+    input ctrl_resp_t                                    o_resp,
+    input logic       [NUM_WARPS-1:0][    NUM_LANES-1:0] o_active_mask,
+    input logic       [          3:0]                    stage_valid,
+    input logic       [          3:0][       WARP_W-1:0] stage_warp,
+    input logic                                          hold_valid,
+    input logic       [   WARP_W-1:0]                    hold_warp,
+    input logic       [NUM_WARPS-1:0][    NUM_LANES-1:0] live_r,
+    input logic       [NUM_WARPS-1:0][NUM_CBARRIERS-1:0] bar_valid_r,
+    input logic       [NUM_WARPS-1:0][              6:0] slots_r
 );
 
   // Request handshake
@@ -208,6 +211,42 @@ module cws_div_barrier_contract
 
   p_ready_low_run :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ready_low_r <= 4'(MAX_READY_LOW));
+
+  // Quick requests by the specification's rule: a uniform BRA or a BSSY on
+  // a barrier that is not valid, both below a slot count of 64, and an EXIT
+  // of the last live threads are answered in the next cycle
+  logic [NUM_LANES-1:0] req_active;
+  logic [NUM_LANES-1:0] req_taken;
+  logic                 req_below_64;
+  logic                 quick_rule;
+  logic                 quick_r;
+  logic [   WARP_W-1:0] quick_warp_r;
+
+  assign req_active   = o_active_mask[i_ctrl.warp];
+  assign req_taken    = i_ctrl.taken & req_active;
+  assign req_below_64 = slots_r[i_ctrl.warp] < 7'd64;
+
+  always_comb begin
+    unique case (i_ctrl.opcode)
+      CTRL_BRA:  quick_rule = ((req_taken == req_active) || (req_taken == '0)) && req_below_64;
+      CTRL_BSSY: quick_rule = !bar_valid_r[i_ctrl.warp][i_ctrl.barrier] && req_below_64;
+      CTRL_EXIT: quick_rule = (live_r[i_ctrl.warp] & ~req_active) == '0;
+      default:   quick_rule = 1'b0;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      quick_r <= 1'b0;
+    end else begin
+      quick_r <= i_ctrl_valid && o_ctrl_ready && quick_rule;
+    end
+    quick_warp_r <= i_ctrl.warp;
+  end
+
+  p_quick_answer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !quick_r || (o_resp_valid && (o_resp.warp == quick_warp_r)));
 `endif
 
 endmodule
@@ -653,7 +692,10 @@ bind cws_div_barrier cws_div_barrier_contract u_contract (
     .stage_valid   ({s4_valid_r, s3_valid_r, s2_valid_r, s1_valid_r}),
     .stage_warp    ({s4_work_r.warp, s3_work_r.warp, s2_work_r.warp, s1_work_r.warp}),
     .hold_valid    (hold_valid_r),
-    .hold_warp     (hold_r.warp)
+    .hold_warp     (hold_r.warp),
+    .live_r        (live_r),
+    .bar_valid_r   (bar_valid_r),
+    .slots_r       (slots_r)
 );
 
 `ifdef CWS_PROOF_ACCOUNTING
