@@ -597,7 +597,9 @@ when a quick request is accepted exactly four cycles after a regroup, and
 it stays full while regroups accepted back to back keep arriving from
 stage 4. No request is accepted while it is full, so it empties within four
 cycles. Assertions check the latency of every request against 6 cycles and
-that ready is never low for more than 4 cycles in a row. The warp's state
+that ready is never low for more than 4 cycles in a row, and the
+``div_barrier.accounting`` proof proves both at the proof size, together
+with the one-cycle answer of every quick request. The warp's state
 is written when its request leaves stage 4, so when its answer is held the
 active mask changes one cycle before the answer. The warp has nothing to
 issue in that cycle.
