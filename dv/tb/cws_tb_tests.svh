@@ -1590,9 +1590,10 @@ localparam bit DIVERGENCE_PROBE = 1'b0;
 localparam bit DIVERGENCE_PROBE = 1'b0;
 `endif
 
-// Issue rate of divergent code on 16 warps; no target
+// Issue rate of divergent code on 16 warps, with a target in the barrier build only
 task automatic test_perf_divergent();
   longint issued, warp_issued[NUM_WARPS];
+  real rate, target = 0.90;
   string counts = "";
   start_clean();
   for (int w = 0; w < NUM_WARPS; w++) launch(w, divergent_kernel(w, DIVERGENT_ROUNDS));
@@ -1611,8 +1612,11 @@ task automatic test_perf_divergent();
   end
   $display("INFO divergent: micro-ops issued in the window by warps 0 to %0d:%s", NUM_WARPS - 1,
            counts);
-  $display("PERF divergent_issue_rate %0.3f (no target)", real'(issued) / real'(DIVERGENT_WINDOW));
+  rate = real'(issued) / real'(DIVERGENT_WINDOW);
   if (BUILD == DIV_BARRIER) begin
+    $display("PERF divergent_issue_rate %0.3f (target %0.2f)", rate, target);
+    if (rate < target)
+      fail($sformatf("performance: divergent_issue_rate %0.3f is below %0.2f", rate, target));
     if (!DIVERGENCE_PROBE || divergence_cycles != DIVERGENT_WINDOW)
       fail($sformatf(
            "performance: the divergence unit probe counted %0d of %0d cycles",
@@ -1623,7 +1627,7 @@ task automatic test_perf_divergent();
              real'(divergence_busy) / real'(DIVERGENT_WINDOW));
     $display("PERF control_waits_on_busy_unit %0.3f (no target)",
              real'(divergence_waits) / real'(DIVERGENT_WINDOW));
-  end
+  end else $display("PERF divergent_issue_rate %0.3f (no target)", rate);
   final_checks();
 endtask
 
