@@ -472,8 +472,9 @@ Where a test needs another program in the barrier build, the table says so.
        without a target.
      - 15
    * - ``perf_divergent``
-     - Issue rate of divergent code on 16 warps over 20,000 cycles, reported
-       without a target. Each warp runs five rounds of a loop whose lanes
+     - Issue rate of divergent code on 16 warps over 20,000 cycles, with a
+       target of at least 0.90 in the barrier build and none in the stack
+       build. Each warp runs five rounds of a loop whose lanes
        leave after 4 to 19 iterations, with two short if/else regions in its
        body, and the model checks every micro-op as usual. No warp may finish
        inside the window. The barrier build also reports the fraction of
@@ -556,6 +557,73 @@ Where a test needs another program in the barrier build, the table says so.
        values only if the EXIT waited for the store's completion. The
        release must come after that completion, and the first warp must
        resume at the pc after its BAR.
+     -
+   * - ``barrier_overlap_16_warps``
+     - The 16 warps of one CTA wait at a BAR whose next micro-op is a
+       divergent BRA, so all 16 regroup within a few cycles of the release.
+       Each warp then runs if/else regions two levels deep inside an outer
+       region, BSYNC releases, a spin lock (one thread holds a flag in a loop
+       of 90 slots while the others load it until it is set, so the two take
+       turns through the 64-slot rotation), a second BAR and a loop whose
+       lanes leave after 1 to 8 iterations. The seed draws the split lanes,
+       the holder, about one partial launch mask in four, fill gaps and SFU
+       and LSU latency and backpressure. Besides the model's check of every
+       micro-op, each warp's issue count must equal that of a second model
+       that runs the same kernels alone, stepping the warps in turn. The
+       first micro-op after each release must be filled into all 16 warps
+       within 32 cycles, and every warp must yield and release at least four
+       barriers by BSYNC. How soon the BRAs issue depends on the divergence
+       unit, so that spread is only reported.
+     -
+   * - ``barrier_reset_mid_regroup``
+     - The kernels of ``barrier_overlap_16_warps`` on 16 warps, with a reset
+       once three to six warps (drawn by the seed) have had a divergent BRA
+       of the first or the second burst issued at least 3 cycles earlier
+       and not yet answered. The first cycle after reset carries a fill
+       offer and the setup phase of a ``LAUNCH_PC`` write, and the fill must
+       not be taken. WARP_STATUS and FAULT_STATUS must read 0, and 16 new
+       kernels then run to the end with the issue counts checked as above.
+     -
+   * - ``barrier_cross_cta_arrival``
+     - Two CTAs of two warps meet at CTA barriers in 12 rounds under
+       round-robin, while 12 other warps run a round of the
+       ``perf_divergent`` kernel. A round stores a word per lane, waits at a
+       BAR, runs 0 to 2 micro-ops, waits at a second BAR and loads the other
+       warp's word. Every third round each warp reaches the second BAR in two
+       groups. At least one round must have the two warps' last BARs issued
+       in consecutive cycles.
+     -
+   * - ``barrier_cross_deadlock``
+     - After the release of a BAR of all 16 warps, one warp drawn by the
+       seed runs the deadlock example of the specification while the others
+       run the regions of ``barrier_overlap_16_warps``. FAULT_STATUS,
+       FAULT_PC and FAULT_COUNT must show one cause 7 fault at the pc of the
+       BSYNC, another warp must issue a control micro-op within 8 cycles of
+       it, and the others' second BAR must release once the faulted warp has
+       drained.
+     -
+   * - ``barrier_cross_exit``
+     - After the release of a BAR of all 16 warps, the odd warps exit the
+       taken lanes of their split at once, and in every warp the lanes of a
+       nested region exit while the rest of the region parks or has parked
+       at its BSYNC. Each EXIT must issue once, and some EXIT must release a
+       barrier.
+     -
+   * - ``barrier_cross_relaunch``
+     - Warp 0 runs seven short kernels that split their lanes at once (every
+       other one exits a part of them), while warps 4 to 15 run a round of
+       the ``perf_divergent`` kernel. After each EXIT event the test polls
+       WARP_STATUS and writes ``LAUNCH_CMD`` as soon as warp 0 shows idle,
+       with the descriptor written before. At least four other warps must be
+       active at every relaunch.
+     -
+   * - ``barrier_cross_bssy_bsync``
+     - Warps 2p and 2p + 1 use one barrier number per round in 12 rounds
+       after a BAR of all 16 warps. The even warp splits under its BSSY and
+       its second group's BSYNC releases the barrier, while the odd warp runs
+       (8r + p) / 3 ALU micro-ops in round r and then its own BSSY, split and
+       BSYNC on the same number. At least one odd warp's BSSY must issue
+       within 3 cycles of its partner's releasing BSYNC.
      -
 
 Cover points
@@ -795,6 +863,19 @@ and ``random_long`` on seeds 3, 8, 41 and 42. In
 runs of the holder, and each warp of ``barrier_spin_lock`` yielded 62 times
 in 5,209 micro-ops. A Verilator run of the whole barrier list with
 ``--coverage-user`` hit every cover point of the barrier build.
+
+The seven tests of overlapping regroups and cross-warp cases
+(``barrier_overlap_16_warps``, ``barrier_reset_mid_regroup`` and the
+``barrier_cross_`` tests) were added later and run under the simulator
+against the divergence unit that resolves one regroup at a time. Each passed
+at seeds 1, 2 and 3. There the 16 BRAs after the first release
+issued over 129 to 789 cycles, because their control micro-ops waited in the
+collectors for the unit, while the loop after the second release issued in
+15. The resets came with three to five warps waiting for a regroup, and
+``barrier_cross_bssy_bsync`` had four BSSYs issued 1 cycle after the
+partner's releasing BSYNC. With the
+barrier-build target, ``perf_divergent`` fails at 0.642 and is listed in
+``dv/tests/known_issues.txt``.
 
 The tests ``stall_pipeline_exact``, ``two_faults_one_cycle`` and
 ``sfu_lsu_outstanding_limit`` and the unit testbench ``tb_apb_regs`` cover a
