@@ -98,10 +98,15 @@ Units
    * - ``cws_div_stack``
      - The stack build's divergence unit.
    * - ``cws_div_barrier``
-     - The barrier build's divergence unit: per-thread states, convergence
-       barriers, the regroup sequencer and the slot count.
+     - The barrier build's divergence unit: per-thread states, pcs and
+       convergence barriers, the accept, the answer port and the slot
+       count.
+   * - ``cws_div_barrier_release``
+     - The barrier build's release stage: pc merge and the check of every
+       named barrier.
    * - ``cws_div_barrier_elect``
-     - The barrier build's group election in three pipelined steps.
+     - The barrier build's arrival and group election in three pipelined
+       stages.
    * - ``cws_apb_regs``
      - The APB4 register block. Its parameter ``COUNTER_W`` (32 by default)
        sets the width of the fault, cycle, issue and stall counters, which
@@ -397,9 +402,10 @@ Divergence, barrier build
 -------------------------
 
 Every thread of a warp has its own pc and state. We keep the states as one
-mask per state in flops, so a state change is a few mask operations, and the
-pcs and barrier masks in two RAMs. The masks of one warp are disjoint and
-together equal its live mask, and an exited thread is simply not live.
+mask per state, the thread pcs and the barrier masks all in flops, so a
+state change is a few mask operations and every warp's row can be read in
+any cycle. The masks of one warp are disjoint and together equal its live
+mask, and an exited thread is simply not live.
 
 .. list-table::
    :header-rows: 1
@@ -435,36 +441,57 @@ together equal its live mask, and an exited thread is simply not live.
    * - ``slots_r``
      - 7
      - Issue slots since the election, saturating at 64
+   * - ``bar_mask_r``
+     - 16 x ``NUM_LANES``
+     - The mask of each convergence barrier
+   * - ``pc_r``
+     - 32 x ``NUM_LANES``
+     - The pc of each thread that is not active
 
-.. list-table::
-   :header-rows: 1
+The thread pcs and barrier masks are not reset. We read a barrier mask only
+while its valid bit is set and use a pc only for a thread that is not
+active. A pc is written whenever its thread leaves the running group and a
+mask at every BSSY, so both values were written since the launch.
 
-   * - RAM
-     - Rows x bits
-     - Full size
-     - Layout size
-   * - Barrier masks, row ``{warp, barrier}``
-     - ``NUM_WARPS`` x 16 x ``NUM_LANES``
-     - 256 x 32, one ``fakeram7_256x32``
-     - 128 x 16, flops
-   * - Thread pcs, one row per warp
-     - ``NUM_WARPS`` x (32 x ``NUM_LANES``)
-     - 16 x 1,024, four ``fakeram7_64x256`` side by side
-     - 8 x 512, flops
+Requests and answers
+~~~~~~~~~~~~~~~~~~~~
 
-The pc RAM at full size uses 16 of the 64 macro rows. Neither RAM is reset.
-We read a barrier mask only while its valid bit is set and compare a pc only
-for a thread that is not active. A pc is written whenever its thread leaves
-the running group and a mask at every BSSY, so both values were written
-since the launch.
+A warp has at most one control micro-op in the unit, because dispatch sends
+a control micro-op only when nothing else of its warp is in a collector and
+the front end fetches nothing of the warp until the answer. The unit
+therefore works on many warps at once without any hazard between them. A
+request reads only its own warp's state, a later request of another warp
+never reads it, and the warp's own next request comes only after the
+answer. So no warp's outcome depends on another warp's timing. Assertions
+check that a request is never accepted, and a warp never launched, while
+the warp is in a stage, the hold register or the answer register.
 
-A uniform BRA, a BSSY on a barrier that is not valid and an EXIT of the last
-live threads answer in the cycle after the accept. A BSSY on a valid barrier
-reads the barrier's mask for the clash check and answers a cycle later. Every
-other request, and a BRA or BSSY that yields, runs the regroup sequencer,
-which handles one warp at a time and holds the port's ready low. The macros
-have no write mask, so saving the ending group's pcs is a read-modify-write
-of the warp's row.
+A quick request is decided in the cycle of the accept and answered in the
+next cycle. The quick requests are a uniform BRA and a BSSY on a barrier
+that is not valid, both with a slot count below 64, an EXIT of the last
+live threads, an unknown opcode and the first control micro-op of an empty
+launch. A BSSY on a barrier that is not valid sets the valid bit and writes
+the mask in the accept cycle whether or not it yields, and the last EXIT
+clears the warp's live and active masks. Every other request enters the
+regroup pipeline: a divergent BRA, BSYNC, BAR, an EXIT that leaves live
+threads, a BRA or BSSY that yields, and a BSSY on a valid barrier, which
+needs the barrier's mask for the clash check. A yield is never a quick
+request, because it elects a new group.
+
+The pcs and barrier masks of a warp can change before its answer is sent
+(a BSSY's mask at the accept or in stage 1, the ending group's pcs in stage
+1), and its state masks change one cycle before a held answer. None of
+this is visible, because nothing of the warp issues until the answer and
+only its own requests read these values.
+
+Regroup pipeline
+~~~~~~~~~~~~~~~~
+
+The pipeline has four stages of one cycle after the accept, and each stage
+holds one request. Every request passes all four and is answered five
+cycles after its accept, one more when its answer is held at the port as
+described below. The warp's new state is written in the cycle in which
+stage 4 registers the answer.
 
 .. list-table::
    :header-rows: 1
@@ -472,66 +499,189 @@ of the warp's row.
 
    * - Cycle
      - Work
-   * - 0
-     - The request's effect on the warp is applied to a copy of its state in
-       working registers. The named barriers (those with a parked thread) are
-       found, threads parked at a named barrier that is not valid become
-       ready at once, and the warp's pc row is read.
-   * - 1
-     - The ending group's new pcs are merged into the row and written back,
-       and the lanes of the merged row away from the yield pc are marked.
-       The first named barrier's mask is read.
-   * - 2
-     - The row is read again for the election and stays at the RAM output.
-       The next mask is read, and the mask read in the cycle before is
-       checked. A barrier whose live members are all parked at it releases
-       its threads.
-   * - 3 to R + 1
-     - One mask read and one check per cycle, R being the number of named
-       valid barriers.
-   * - C
+   * - 0, accept
+     - The request's effect on the warp is applied to a copy of the warp's
+       state, which enters the first stage: the group's threads become
+       ready, parked or CTA-waiting, or leave the live mask. The copy also
+       holds the previously elected thread, the yield flag, and which lanes
+       get a new pc and which pc. The warp's pc row and its 16 barrier
+       masks are read through the request's warp number into stage 1.
+   * - 1, release
+     - Lanes of the ending group get their new pcs, the merged row is
+       written back and registered, and the lanes of the merged row away
+       from the yield pc are marked. Every barrier with a parked thread is
+       checked at once: it releases when it is not valid or when no live
+       member of its mask is away from it. A BSSY on a valid barrier does
+       its clash check here and writes its mask when there is no clash.
+   * - 2, select
      - With no ready thread, the warp arrives at its CTA barrier if every
-       live thread waits there, and otherwise faults with
-       ``FAULT_DEADLOCK``. The election's candidate step runs. C is 2 with
-       no mask to read and R + 2 otherwise.
-   * - C + 1
-     - The pick step finds the elected thread and its pc.
-   * - C + 2
-     - The group step forms the group, the warp's state is written back and
-       the answer is registered.
+       live thread waits there, and otherwise the request ends in
+       ``FAULT_DEADLOCK``. The pool of the election is the ready threads,
+       or at an arrival the CTA-waiting threads. The election's candidate
+       step runs on the pool.
+   * - 3, pick
+     - The first candidate is found with a log-depth priority encoder and
+       its pc is taken out of the merged row.
+   * - 4, group
+     - Every lane of the pool is compared with that pc. The warp's state is
+       written (active is the group, ready the rest of the pool, and at an
+       arrival no thread waits at the CTA barrier any more) and the answer
+       is registered.
 
-The answer is therefore valid 5 cycles after the accept with no named valid
-barrier and R + 5 cycles with R of them, so 21 cycles with all 16. A yield at
-a BSSY on a valid barrier adds the cycle of the mask read, and the bound is
-22 cycles. The release checks are independent of each other, because a
-release makes no thread parked, so they pipeline without any hazard. A
-deadlock is answered in cycle C + 1 and changes nothing, because the working
-copy is dropped.
+At an arrival the answer is ``DIV_BAR`` with the new group's pc, which the
+warp table keeps in the warp's pending event until the CTA barrier
+releases. For example, with thread 0 of a two-thread warp waiting at the
+CTA barrier at pc 21 and thread 0 elected last, a BAR of thread 1 at pc 30
+makes the pool threads 0 and 1, elects thread 1, and writes active {1} at
+pc 31 and ready {0}, and the warp resumes at 31 when the barrier releases.
 
-The election runs in ``cws_div_barrier_elect`` in three steps of one cycle.
-The candidate step keeps only the ready threads away from the yield pc when
-there are any, and then only the candidates after the previously elected
-thread when there are any. The lanes away from the yield pc were marked in
-cycle 1 from the merged row, so this step compares no pc. The pick step
-takes the first remaining candidate with a log-depth priority encoder and
-muxes its pc out of the row held at the RAM output, and the group step
-compares every lane with that pc. Two priority levels in place of a rotator
-give the wrap-around order. For example, with ready threads 2, 9 and 20 and
-thread 9 elected last, thread 20 is elected, and with thread 20 elected
-last, thread 2 is.
+A request that does not regroup (a BSSY on a valid barrier that does not
+yield, or one that clashes) and a deadlock pass the later stages without
+an election and write no state, so a fault changes nothing. The pcs written
+in the release stage belong to the ending group's threads, which stay
+active after a fault, and the pc of an active thread is not kept.
+
+A release can only follow a BSYNC, which adds parked threads, or an EXIT,
+which removes live members. A divergent BRA, BAR and a yield leave every
+barrier blocked, because their threads stay live and do not park. We check
+all 16 barriers in every release stage anyway, because with the masks in
+flops the check costs 16 reductions of ``NUM_LANES`` bits and a single path
+for every request keeps the latency fixed. The checks are independent of
+each other, since a release makes no thread parked.
+
+The election reads the row from its stage register, so the row passes
+through stages 2 to 4 with its request. The candidate step keeps only the
+ready threads away from the yield pc when there are any, and then only the
+candidates after the previously elected thread when there are any. Two
+priority levels in place of a rotator give the wrap-around order. For
+example, with ready threads 2, 9 and 20 and thread 9 elected last, thread
+20 is elected, and with thread 20 elected last, thread 2 is.
 
 The slot count of a warp counts its issued micro-ops and restarts at each
 election. A non-divergent BRA or a BSSY that does not fault yields when the
-count has reached 64, which sends the group through the sequencer with the
+count has reached 64, which sends the group through the pipeline with the
 yield pc.
 
-Synthesized alone at full size on the slow corner, the unit meets 2.5 ns
-with about 400 ps to spare. Its worst paths run from the request port (the
-warp number selects the warp's state) into the per-warp registers, and the
-worst internal path is the candidate step of the election, at about 500 ps
-of slack. The election is split into three steps because the pc compares,
-the priority encoder and the pc mux together leave almost no slack in one
-cycle.
+Answer port
+~~~~~~~~~~~
+
+There is one answer per cycle. An answer decided at the accept and the
+answer of a request leaving stage 4 can fall in the same cycle, when the
+quick request was accepted four cycles after the regroup. The quick answer
+then goes out, because its timing is fixed by the specification, and the
+regroup's answer waits one cycle in a hold register. While the hold
+register is full the port's ready is low, so no quick answer can arrive,
+and the held answer goes out first. A regroup answer that leaves stage 4
+in that cycle takes the hold register in its turn.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Figure
+     - Value
+   * - Accept interval
+     - One request in every cycle in which no answer is held, and at
+       least 5 in any 9 cycles with a request waiting
+   * - Answer latency from the accept, quick request
+     - 1 cycle
+   * - Answer latency from the accept, regroup pipeline
+     - 5 cycles, or 6 when held, so 6 at worst
+   * - Ready low in a row, out of reset
+     - At most 4 cycles, after an answer was held
+   * - From valid to answer
+     - 10 cycles at worst (4 of ready low and 6)
+
+Ready is low only while an answer is held. The hold register fills only
+when a quick request is accepted exactly four cycles after a regroup, and
+it stays full while regroups accepted back to back keep arriving from
+stage 4. No request is accepted while it is full, so it empties within four
+cycles. Assertions check the latency of every request against 6 cycles and
+that ready is never low for more than 4 cycles in a row. The warp's state
+is written when its request leaves stage 4, so when its answer is held the
+active mask changes one cycle before the answer. The warp has nothing to
+issue in that cycle.
+
+Cross-warp cases
+~~~~~~~~~~~~~~~~
+
+Per-warp state is written by the accept (a quick BSSY, a last EXIT), by the
+release stage (barrier masks, pcs), by stage 4 (the new state), by a
+launch and by the issue count. Each writes only its own warp's rows, and by
+the rules above these are different warps in any one cycle, so all of them
+can write together.
+
+* Two requests are never accepted in one cycle, and the stages hold
+  requests of different warps. A BSSY of one warp that writes its barrier
+  mask while another warp's release stage reads masks touches a different
+  row.
+* Two warps of one CTA that arrive at the CTA barrier send their answers
+  in different cycles, in the order they leave stage 4, and the warp table
+  counts each arrival as its answer comes.
+* A launch never finds its warp in the pipeline, because the warp table
+  launches only an idle warp and a warp stays busy until its control
+  micro-op is resolved. Assertions check this for every stage, the hold
+  register and the answer register.
+* A reset clears every stage, the hold register, the answer register and
+  every warp's state. Ready is low in reset and high in the first cycle
+  after it. The assertion on the ready-low run does not count reset
+  cycles.
+
+Area and timing
+~~~~~~~~~~~~~~~
+
+The thread pcs were in a single-port RAM read twice and written once per
+regroup, and the masks in another. One regroup per cycle needs one read
+and one write of a pc row in every cycle, and the platform offers only
+single-port macros, so we moved both into flops. With a RAM we would also
+have to share its one port between the quick BSSY writes, the clash reads
+and up to 16 mask reads of an EXIT, with arbitration and a latency that
+depends on other warps' traffic. The flops buy the check of every barrier
+in one stage and a fixed latency, and they cost area.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 20 35
+
+   * - Part, full size
+     - Bits
+     - Area
+   * - Thread pcs, replacing four ``fakeram7_64x256`` with 16 of 64 rows
+       in use (6,070 um²)
+     - 16,384
+     - 4,780 um² of flops
+   * - Barrier masks, replacing one ``fakeram7_256x32`` (344 um²)
+     - 8,192
+     - 2,390 um² of flops
+   * - Load enables of those flops (the library has no enable flop, so
+       each gets a hold multiplexer)
+     - 24,576
+     - about 3,200 um²
+   * - Read multiplexers, 16:1 of 1,024 pc and 512 mask bits
+     - 1,536
+     - about 2,000 um²
+   * - Stage registers (row and masks in stage 1, three row copies, the
+       warp copies), loaded every cycle
+     - about 6,300
+     - about 1,840 um²
+   * - In all, against 6,414 um² of macros
+     -
+     - about 14,200 um²
+
+So the unit grows by about 7,800 um² net, before buffering. The numbers
+are estimates from the library's cell areas, and ``make synth`` gives the
+real count.
+
+Each stage keeps to the logic depth of one of the old election steps. The
+accept cycle reads the warp's state, pc row and masks through the
+request's warp number, which comes straight from dispatch's control
+register, so the 16:1 multiplexers and their select buffering start at the
+beginning of the cycle. The release stage starts from registers and holds
+the barrier reductions (a 4-to-16 decode, a 32-bit reduction and a 16-way
+OR a lane, about 12 levels) side by side with the merge and a 32-bit
+compare. The select stage has the arrival check and the candidate step,
+the pick stage the priority encoder and the pc multiplexer, and the group
+stage the compares and the write enables of the warp's state.
 
 Budgets
 -------
@@ -556,11 +706,21 @@ Budgets
    * - Clock
      - Each stage is one 2.5 ns cycle. The longest paths are expected in the
        IS pick and in the RD path (RAM output, merge, crossbar, dispatch
-       multiplexer).
+       multiplexer). In the barrier build's divergence unit they are the
+       accept cycle's 16:1 reads and the release stage.
    * - Flops at full size
      - About 25 k in collector slots, 17 k in write buffers, 12 k in port
        registers, 6 k in micro-op buffers and 5 k in result capture and
-       queues.
+       queues. The barrier build's divergence unit adds about 31 k for the
+       thread pcs, the barrier masks and its stage registers.
+   * - Divergence, barrier build
+     - The divergent kernel of ``perf_divergent`` has about eleven control
+       micro-ops in each loop iteration of about 31 issue slots, and about
+       seven of them regroup. At 0.90 issue per cycle that is about 0.3
+       requests and 0.2 regroups per cycle. The unit takes one request per
+       cycle except while an answer is held, and at least 5 in any 9
+       cycles. A regroup keeps its warp waiting four or five cycles longer
+       than a quick answer, which the other 15 warps cover.
    * - Writeback slots
      - ALU and FMA bookings can collide in mixed code. Dispatch then takes
        another ready collector. Neither performance target mixes the two.
