@@ -611,8 +611,8 @@ Where a test needs another program in the barrier build, the table says so.
      -
    * - ``barrier_cross_relaunch``
      - Warp 0 runs seven short kernels that split their lanes at once (every
-       other one exits a part of them), while warps 4 to 15 run a round of
-       the ``perf_divergent`` kernel. After each EXIT event the test polls
+       other one exits a part of them), while warps 4 to 15 run two rounds
+       of the ``perf_divergent`` kernel. After each EXIT event the test polls
        WARP_STATUS and writes ``LAUNCH_CMD`` as soon as warp 0 shows idle,
        with the descriptor written before. At least four other warps must be
        active at every relaunch.

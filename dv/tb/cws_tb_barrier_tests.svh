@@ -976,10 +976,10 @@ task automatic test_barrier_reset_mid_regroup();
 endtask
 
 // Cross-warp cases
-// Warps 4 to 15 run a round of the divergent kernel in CTAs of their own,
+// Warps 4 to 15 run rounds of the divergent kernel in CTAs of their own,
 // so their regroups are in flight while the warps under test act.
-task automatic launch_background(int first);
-  for (int w = first; w < NUM_WARPS; w++) plan_launch(w, divergent_kernel(w, 1));
+task automatic launch_background(int first, int rounds);
+  for (int w = first; w < NUM_WARPS; w++) plan_launch(w, divergent_kernel(w, rounds));
 endtask
 
 // Two warps of one CTA meet at CTA barriers in rounds. Each round stores a
@@ -1032,7 +1032,7 @@ task automatic test_barrier_cross_cta_arrival();
   record_trace();
   // Under round-robin the two warps issue within a few cycles of each other
   apb_write(ADDR_POLICY, 1);
-  launch_background(4);
+  launch_background(4, 1);
   for (int w = 0; w < 4; w++)
     plan_launch(w, cta_meet_program(w, w ^ 1, w % 2 == 0, bar_pc[w]), '1, w & 2, 2);
   predict_issues(predicted);
@@ -1272,7 +1272,7 @@ task automatic test_barrier_cross_relaunch();
   overlap_ports();
   start_clean();
   plan_clear();
-  launch_background(4);
+  launch_background(4, 2);
   plan_launch(0, relaunch_program(0));
   for (int k = 1; k <= RELAUNCHES; k++) begin
     int active = 0;
