@@ -1675,7 +1675,7 @@ and ignore writes.
    * - 0x000
      - ``ID``
      - RO
-     - [31:0] 0x43574C10
+     - [31:0] 0x43574C11 (block code 0x43574C, release 1.1)
    * - 0x004
      - ``CONFIG``
      - RW
@@ -2693,7 +2693,7 @@ Fields not listed read 0 and ignore writes.
    * - 0x000
      - ``ID``
      - RO
-     - [31:0] 0x43574D10
+     - [31:0] 0x43574D11 (block code 0x43574D, release 1.1)
    * - 0x010
      - ``ERR_STATUS``
      - RW1C

@@ -37,6 +37,10 @@
 #define CWS_ID_MINOR       0u
 #define CWS_ID_VALUE       0x43575310u
 
+/* ID of the companion units, same fields, release 1.1 */
+#define CWS_LSU_ID_VALUE   0x43574C11u
+#define CWS_MMA_ID_VALUE   0x43574D11u
+
 /* CONFIG */
 #define CWS_CONFIG_WARPS_SHIFT      0u
 #define CWS_CONFIG_WARPS_MASK       (0xFFu << CWS_CONFIG_WARPS_SHIFT)

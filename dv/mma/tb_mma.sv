@@ -23,7 +23,7 @@ module tb_mma;
   localparam logic [APB_ADDR_W-1:0] REG_RESULT_STALL = 12'h038;
   localparam logic [APB_ADDR_W-1:0] REG_SATURATED = 12'h03C;
   localparam logic [APB_ADDR_W-1:0] REG_ERRORS = 12'h040;
-  localparam logic [31:0] ID_VALUE = 32'h4357_4D10;
+  localparam logic [31:0] ID_VALUE = 32'h4357_4D11;
   localparam int NUM_COUNTERS = 5;
 
   // Timing rules of the unit

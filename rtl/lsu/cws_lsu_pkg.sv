@@ -290,7 +290,7 @@ package cws_lsu_pkg;
   localparam logic [APB_ADDR_W-1:0] LSU_ADDR_MSHR_FULL = 12'h044;
   localparam logic [APB_ADDR_W-1:0] LSU_ADDR_MEM_STALL = 12'h048;
   localparam logic [APB_ADDR_W-1:0] LSU_ADDR_SHARED_REPLAY = 12'h04C;
-  localparam logic [APB_DATA_W-1:0] LSU_BLOCK_ID = 32'h4357_4C10;
+  localparam logic [APB_DATA_W-1:0] LSU_BLOCK_ID = 32'h4357_4C11;
 
   // Back units: A3 to A5 records
 

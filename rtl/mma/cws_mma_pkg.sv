@@ -71,7 +71,7 @@ package cws_mma_pkg;
   localparam logic [APB_ADDR_W-1:0] MMA_ADDR_RESULT_STALL = 12'h038;
   localparam logic [APB_ADDR_W-1:0] MMA_ADDR_SATURATED = 12'h03C;
   localparam logic [APB_ADDR_W-1:0] MMA_ADDR_ERRORS = 12'h040;
-  localparam logic [APB_DATA_W-1:0] MMA_BLOCK_ID = 32'h4357_4D10;
+  localparam logic [APB_DATA_W-1:0] MMA_BLOCK_ID = 32'h4357_4D11;
 
   // Internal records
   import cws_pkg::REG_W;
