@@ -962,6 +962,12 @@ MMA flops and timing
        gather multiplexers and the compression of the 9 x 9 products, M2
        one carry-propagate add, M3 the clamp and the join write, M4 the
        FIFO write.
+   * - APB4 read
+     - The address, direction and strobes are decoded in the setup phase
+       into a one-hot read select and the error and write flags (13 flops).
+       The access phase only picks the read value, so no path runs from the
+       address to the read data. A counter read still adds the counter's
+       pending charge in the access phase.
    * - Array
      - 256 products per cycle at full size and 128 at the layout size.
    * - Flops at full size

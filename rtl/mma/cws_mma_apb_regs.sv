@@ -1,10 +1,11 @@
 // Matrix-multiply-accumulate unit APB4 registers
 //
 // Accesses complete in their access phase with no wait states, as in the
-// load-store unit's register block. We hold the first error with a
-// saturating count of the rest and count the unit's events. COUNTER_W sets
-// the width of the event counters and of the error count, which read
-// zero-extended.
+// load-store unit's register block. We decode the address in the setup
+// phase into a register, so the access phase only picks the read value. We
+// hold the first error with a saturating count of the rest and count the
+// unit's events. COUNTER_W sets the width of the event counters and of the
+// error count, which read zero-extended.
 
 module cws_mma_apb_regs
   import cws_pkg::APB_ADDR_W;
@@ -47,6 +48,15 @@ module cws_mma_apb_regs
   localparam int CNT_ERRORS = 4;
   localparam int CHARGE_W = MMA_SAT_COUNT_W;
 
+  // Read values, the counters last in address order
+  localparam int NUM_READS = 5 + NUM_COUNTERS;
+  localparam int READ_ID = 0;
+  localparam int READ_ERR_STATUS = 1;
+  localparam int READ_ERR_PC = 2;
+  localparam int READ_ERR_COUNT = 3;
+  localparam int READ_COUNTER_CTRL = 4;
+  localparam int READ_COUNTERS = 5;
+
   // Register fields
   localparam int ERR_VALID_BIT = 0;
   localparam int ERR_CAUSE_LSB = 1;
@@ -60,41 +70,128 @@ module cws_mma_apb_regs
     $error("cws_mma_apb_regs: COUNTER_W is %0d, it must be 1 to %0d", COUNTER_W, APB_DATA_W);
   end
 
-  // Access phase decode
-  logic                                   access;
-  logic                                   mapped;
-  logic                                   read_only;
-  logic                                   access_error;
-  logic                                   write_ok;
-  logic [  APB_DATA_W-1:0]                read_data;
-  logic                                   sel_err_status;
-  logic                                   sel_counter_ctrl;
+  // Setup phase decode
+  logic                                    setup;
+  logic                                    mapped;
+  logic                                    read_only;
+  logic                                    access_error;
+  logic [   NUM_READS-1:0]                 read_select;
+  logic                                    sel_err_status;
+  logic                                    sel_counter_ctrl;
+  logic                                    error_nxt;
+  logic [   NUM_READS-1:0]                 read_select_nxt;
+  logic                                    write_err_status_nxt;
+  logic                                    write_counter_ctrl_nxt;
+  logic                                    error_r;
+  logic [   NUM_READS-1:0]                 read_select_r;
+  logic                                    write_err_status_r;
+  logic                                    write_counter_ctrl_r;
+
+  // Access phase
+  logic                                    access;
+  logic [   NUM_READS-1:0][APB_DATA_W-1:0] read_values;
+  logic [  APB_DATA_W-1:0]                 read_data;
 
   // Configuration
-  logic                                   counter_enable_r;
+  logic                                    counter_enable_r;
 
   // First error
-  logic                                   err_valid_r;
-  logic [ ERR_CAUSE_W-1:0]                err_cause_r;
-  logic [      WARP_W-1:0]                err_warp_r;
-  logic [        PC_W-1:0]                err_pc_r;
-  logic [   COUNTER_W-1:0]                err_count_r;
-  logic                                   err_clear;
-  logic [  APB_DATA_W-1:0]                err_status_value;
+  logic                                    err_valid_r;
+  logic [ ERR_CAUSE_W-1:0]                 err_cause_r;
+  logic [      WARP_W-1:0]                 err_warp_r;
+  logic [        PC_W-1:0]                 err_pc_r;
+  logic [   COUNTER_W-1:0]                 err_count_r;
+  logic                                    err_clear;
+  logic [  APB_DATA_W-1:0]                 err_status_value;
 
   // Event counters
-  logic [NUM_COUNTERS-1:0][ CHARGE_W-1:0] events;
-  logic [NUM_COUNTERS-1:0][ CHARGE_W-1:0] charge_r;
-  logic [NUM_COUNTERS-1:0][COUNTER_W-1:0] count_r;
-  logic [NUM_COUNTERS-1:0][COUNTER_W-1:0] count_value;
-  logic                                   counter_clear;
+  logic [NUM_COUNTERS-1:0][  CHARGE_W-1:0] events;
+  logic [NUM_COUNTERS-1:0][  CHARGE_W-1:0] charge_r;
+  logic [NUM_COUNTERS-1:0][ COUNTER_W-1:0] count_r;
+  logic [NUM_COUNTERS-1:0][ COUNTER_W-1:0] count_value;
+  logic                                    counter_clear;
 
   // PPROT has no meaning for this block
-  logic                                   unused_pprot;
+  logic                                    unused_pprot;
   assign unused_pprot = ^i_pprot;
 
+  assign setup = i_psel && !i_penable;
   assign access = i_rst_n && i_psel && i_penable;
   assign o_pready = i_rst_n;
+
+  // Address decode
+  always_comb begin
+    mapped = 1'b1;
+    read_only = 1'b0;
+    read_select = '0;
+    sel_err_status = 1'b0;
+    sel_counter_ctrl = 1'b0;
+
+    case (i_paddr)
+      MMA_ADDR_ID: begin
+        read_only = 1'b1;
+        read_select[READ_ID] = 1'b1;
+      end
+      MMA_ADDR_ERR_STATUS: begin
+        sel_err_status = 1'b1;
+        read_select[READ_ERR_STATUS] = 1'b1;
+      end
+      MMA_ADDR_ERR_PC: begin
+        read_only = 1'b1;
+        read_select[READ_ERR_PC] = 1'b1;
+      end
+      MMA_ADDR_ERR_COUNT: begin
+        read_only = 1'b1;
+        read_select[READ_ERR_COUNT] = 1'b1;
+      end
+      MMA_ADDR_COUNTER_CTRL: begin
+        sel_counter_ctrl = 1'b1;
+        read_select[READ_COUNTER_CTRL] = 1'b1;
+      end
+      default: begin
+        mapped = 1'b0;
+      end
+    endcase
+
+    for (int k = 0; k < NUM_COUNTERS; k++) begin
+      if (i_paddr == (MMA_ADDR_UOPS + APB_ADDR_W'(4 * k))) begin
+        mapped = 1'b1;
+        read_only = 1'b1;
+        read_select[READ_COUNTERS+k] = 1'b1;
+      end
+    end
+  end
+
+  // Error response
+  // Every mapped offset is word aligned, so an unaligned address also
+  // misses the map. A faulted write has no effect.
+  assign access_error = !mapped || (i_paddr[1:0] != 2'b00)
+      || (i_pwrite && (read_only || (i_pstrb != STRB_FULL)));
+
+  assign error_nxt = access_error;
+  assign read_select_nxt = (!i_pwrite && !access_error) ? read_select : '0;
+  assign write_err_status_nxt = i_pwrite && !access_error && sel_err_status;
+  assign write_counter_ctrl_nxt = i_pwrite && !access_error && sel_counter_ctrl;
+
+  // Setup phase registers
+  // APB4 holds the address, direction and strobes from the setup phase to
+  // the end of the access phase. A setup phase in the last reset cycle is
+  // taken too, because the specification accepts its access phase in the
+  // first cycle after reset. An access phase with no setup phase before it
+  // gets the error response.
+  always_ff @(posedge i_clk) begin
+    if (setup) begin
+      error_r              <= error_nxt;
+      read_select_r        <= read_select_nxt;
+      write_err_status_r   <= write_err_status_nxt;
+      write_counter_ctrl_r <= write_counter_ctrl_nxt;
+    end else if (!i_rst_n) begin
+      error_r              <= 1'b1;
+      read_select_r        <= '0;
+      write_err_status_r   <= 1'b0;
+      write_counter_ctrl_r <= 1'b0;
+    end
+  end
 
   // Read values
   always_comb begin
@@ -111,67 +208,39 @@ module cws_mma_apb_regs
     end
   end
 
-  // Address decode
   always_comb begin
-    mapped = 1'b1;
-    read_only = 1'b0;
-    read_data = '0;
-    sel_err_status = 1'b0;
-    sel_counter_ctrl = 1'b0;
-
-    case (i_paddr)
-      MMA_ADDR_ID: begin
-        read_only = 1'b1;
-        read_data = MMA_BLOCK_ID;
-      end
-      MMA_ADDR_ERR_STATUS: begin
-        sel_err_status = 1'b1;
-        read_data = err_status_value;
-      end
-      MMA_ADDR_ERR_PC: begin
-        read_only = 1'b1;
-        read_data = APB_DATA_W'(err_pc_r);
-      end
-      MMA_ADDR_ERR_COUNT: begin
-        read_only = 1'b1;
-        read_data = APB_DATA_W'(err_count_r);
-      end
-      MMA_ADDR_COUNTER_CTRL: begin
-        sel_counter_ctrl = 1'b1;
-        read_data[COUNTER_ENABLE_BIT] = counter_enable_r;
-      end
-      default: begin
-        mapped = 1'b0;
-      end
-    endcase
-
+    read_values = '0;
+    read_values[READ_ID] = MMA_BLOCK_ID;
+    read_values[READ_ERR_STATUS] = err_status_value;
+    read_values[READ_ERR_PC] = APB_DATA_W'(err_pc_r);
+    read_values[READ_ERR_COUNT] = APB_DATA_W'(err_count_r);
+    read_values[READ_COUNTER_CTRL][COUNTER_ENABLE_BIT] = counter_enable_r;
     for (int k = 0; k < NUM_COUNTERS; k++) begin
-      if (i_paddr == (MMA_ADDR_UOPS + APB_ADDR_W'(4 * k))) begin
-        mapped = 1'b1;
-        read_only = 1'b1;
-        read_data = APB_DATA_W'(count_value[k]);
+      read_values[READ_COUNTERS+k] = APB_DATA_W'(count_value[k]);
+    end
+  end
+
+  // Access phase read
+  always_comb begin
+    read_data = '0;
+    for (int r = 0; r < NUM_READS; r++) begin
+      if (read_select_r[r]) begin
+        read_data = read_data | read_values[r];
       end
     end
   end
 
-  // Error response
-  // Every mapped offset is word aligned, so an unaligned address also
-  // misses the map. A faulted write has no effect.
-  assign access_error = !mapped || (i_paddr[1:0] != 2'b00)
-      || (i_pwrite && (read_only || (i_pstrb != STRB_FULL)));
-  assign write_ok = access && i_pwrite && !access_error;
+  assign o_pslverr = access && error_r;
+  assign o_prdata = access ? read_data : '0;
 
-  assign o_pslverr = access && access_error;
-  assign o_prdata = (access && !i_pwrite && !access_error) ? read_data : '0;
-
-  assign err_clear = write_ok && sel_err_status && i_pwdata[ERR_VALID_BIT];
-  assign counter_clear = write_ok && sel_counter_ctrl && i_pwdata[COUNTER_CLEAR_BIT];
+  assign err_clear = access && write_err_status_r && i_pwdata[ERR_VALID_BIT];
+  assign counter_clear = access && write_counter_ctrl_r && i_pwdata[COUNTER_CLEAR_BIT];
 
   // Counter enable
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       counter_enable_r <= 1'b1;
-    end else if (write_ok && sel_counter_ctrl) begin
+    end else if (access && write_counter_ctrl_r) begin
       counter_enable_r <= i_pwdata[COUNTER_ENABLE_BIT];
     end
   end
@@ -266,6 +335,15 @@ module cws_mma_apb_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_event_saturated <= CHARGE_W'(cws_pkg::NUM_LANES))
   else $error("cws_mma_apb_regs: %0d lanes clamped", i_event_saturated);
+
+  a_read_select_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) access |-> $onehot0(read_select_r))
+  else $error("cws_mma_apb_regs: more than one read value selected");
+
+  a_decoded_in_setup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) access |-> (error_r == error_nxt)
+      && (read_select_r == read_select_nxt))
+  else $error("cws_mma_apb_regs: access phase decode differs from its setup phase");
 
   a_error_record :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
