@@ -16,8 +16,9 @@ set output_delay_min 0
 # and captures our outputs one insertion delay after the edge. Every port's
 # minimum and maximum delay is shifted by one figure, kept at or below the
 # smallest insertion delay of our own tree at either corner, which the
-# layout report checks.
-set neighbour_latency 150
+# layout report checks. The unit's tree is smaller than the other blocks',
+# so it takes 100 ps where they take 150 ps.
+set neighbour_latency 100
 
 # Clock
 # Hold gets its own uncertainty, without jitter, which does not touch a
