@@ -304,10 +304,8 @@ Matrix-multiply-accumulate unit. The rates come from its standalone
 testbench `tb_mma` at the full size (32 lanes) and the layout size (16
 lanes). Its physical figures come from the unit
 alone, at the full size (32 lanes) for synthesis and at the layout size
-(16 lanes) for everything else. The synthesis figure is of the present
-RTL. The layout figures were measured on the RTL before M1 of the
-dot-product lane was changed to end in carry-save form, and the layout has
-not been run again since that change.
+(16 lanes) for everything else, all of them measured on the present RTL
+and constraints.
 
 | Result | Target | Measured | Measured by |
 |---|---|---|---|
@@ -316,19 +314,24 @@ not been run again since that change.
 | Line and branch coverage of the unit's RTL | 90% each | 100.0% of 213 lines and 63 branches, and all 30 cover points hit | `make coverage` |
 | Formal proofs at 16 lanes | all pass | 10 of 10: order, credits, stall and passes by induction, two bounded trace tasks, four covers | `make formal` |
 | Planted bugs p05 and p06 | each fails its proof | both caught, in `mma_credits.trace` and `mma_passes.trace` | `make proof-strength` |
-| Full-size synthesis, worst setup slack at 400 MHz, slow corner | at least 250 ps (10% of the period) | +236.5 ps with 103,838 cells, netlist built for 2,150 ps (missed, see Known issues) | `make synth BLOCK=mma` |
-| Layout at 16 lanes: routed nets, router DRC | all routed, 0 violations | 61,902 of 61,902 routed, 0 violations | `make pnr BLOCK=mma` |
-| Layout setup slack, WC and BC | 0 or more | +404.7 ps and +1,001.1 ps | `make pnr BLOCK=mma` |
-| Layout hold slack, WC and BC | 0 or more | +34.4 ps and +7.9 ps | `make pnr BLOCK=mma` |
-| Neighbour clock latency in the layout constraints against the smallest clock insertion delay | at most the insertion delay | 150 ps against 108.8 ps at the fast corner (missed, see Known issues) | `make pnr BLOCK=mma` |
-| Synthesized netlists at the layout and full size, and the routed layout netlist, equal to the RTL | proved | not run to the end (see Known issues) | `make equivalence BLOCK=mma` |
-| Synthesized layout-size netlist runs `mma_smoke`, and leaves reset from unknown state with every control output known | pass | not run (see Known issues) | `make gatesim BLOCK=mma` |
+| Full-size synthesis, worst setup slack at 400 MHz, slow corner | at least 250 ps (10% of the period) | +318.0 ps with 104,030 cells, netlist built for 2,150 ps, worst path from a counter's pending charge through its add to `o_prdata[30]` | `make synth BLOCK=mma` |
+| Layout at 16 lanes: routed nets, router DRC | all routed, 0 violations | 75,669 of 75,669 routed, 0 violations | `make pnr BLOCK=mma` |
+| Layout setup slack, WC and BC | 0 or more | +462.1 ps and +1,147.4 ps | `make pnr BLOCK=mma` |
+| Layout hold slack, WC and BC | 0 or more | +44.4 ps and +9.6 ps | `make pnr BLOCK=mma` |
+| Neighbour clock latency in the layout constraints against the smallest clock insertion delay | at most the insertion delay | 100 ps against 107.0 ps at the fast corner | `make pnr BLOCK=mma` |
+| Synthesized netlists at the layout and full size, and the routed layout netlist, equal to the RTL | proved | all three proved | `make equivalence BLOCK=mma` |
+| Synthesized layout-size netlist runs `mma_smoke`, and leaves reset from unknown state with every control output known | pass | pass | `make gatesim BLOCK=mma` |
 
-The unit's layout-size netlist has 43,440 cells and no macros, on a die of
-130.9 um square at 40% utilization. The routed layout holds 53,232 cells
-besides fill, decap and tap cells, 4,080 of them hold buffers. Its clock
-insertion delay is 108.8 ps to 130.6 ps at the fast corner and 182.5 ps
-to 211.8 ps at the slow corner.
+The unit's layout-size netlist has 52,661 cells and no macros, on a die of
+138.8 um square at 40% utilization. The routed layout holds 63,964 cells
+besides fill, decap and tap cells, 6,245 of them hold buffers. Its clock
+insertion delay is 107.0 ps to 128.4 ps at the fast corner and 182.6 ps
+to 208.8 ps at the slow corner. The unit's clock tree is smaller than the
+other blocks', so its layout constraints model the neighbours' clock
+latency as 100 ps, where the other blocks take 150 ps. In `make gatesim
+BLOCK=mma` the testbench's second unit, with 4-bit counters, runs on a
+netlist synthesized with that width, which `make equivalence` does not
+prove.
 
 ## Known issues
 
@@ -357,28 +360,15 @@ to 211.8 ps at the slow corner.
   fault checks into the PMT's fault record. One attempt with a head register
   in the port buffer and the range check beside the add reached +92.6 ps and
   was not taken in.
-- The matrix-multiply-accumulate unit's full-size synthesis keeps +236.5 ps
-  of setup slack, short of the 250 ps margin. The worst path runs from the
-  APB address through the register read multiplexer to the read data
-  (`i_paddr[6]` to `o_prdata[28]`), a port-to-port path. M1 and M2 keep
-  +376.8 ps and +393.5 ps since M1 ends in carry-save form. Before that
-  change the worst path ran from the sequencer's pass flop into M1's
-  partial sums at +220.7 ps, and a build at high effort reached only
-  +191.4 ps, because the synthesis trades the time it is given for area
-  until the arrival meets the 2,150 ps build period.
-- The matrix-multiply-accumulate unit's clock tree is smaller than the
-  other blocks', and its smallest insertion delay is 108.8 ps at the fast
-  corner, below the 150 ps of neighbour latency that its layout constraints
-  share with them. `make pnr BLOCK=mma` therefore fails its latency check,
-  although every other figure of the layout passes. The layout was not run
-  again with a smaller figure, which takes 50 ps of hold slack from every
-  input path and gives it to every output path.
-- The matrix-multiply-accumulate unit's netlists have not been proved
-  equal to the RTL. `make equivalence BLOCK=mma` was started on the earlier
-  RTL and stopped when M1 changed, before any proof had run. Its gate-level
-  run (`make gatesim BLOCK=mma`) has not been made either. The reset check
-  `dv/gate/tb_mma_gate_reset.sv` passes on the earlier RTL in the
-  simulator.
+- The matrix-multiply-accumulate unit's full-size synthesis
+  (`make synth BLOCK=mma`) meets the 250 ps margin by 68 ps (+318.0 ps),
+  and its figures move with small changes elsewhere in the design. Before
+  the APB decode was registered, the worst path ran from `i_paddr[6]` to
+  `o_prdata[28]` at +236.5 ps. Changing only the ID register's value then
+  gave +428.9 ps on that path and a worst slack of +393.5 ps, in M2. With
+  the decode registered, the worst path runs from a counter's pending
+  charge through its add into the read data, and M1 and M2 keep +391.5 ps
+  and +393.4 ps.
 - The load-store unit's result proof shows that no second result and no
   result without an accepted micro-op can occur, and that no micro-op leaves
   the table without its result. That a result arrives at all is left to the
