@@ -307,11 +307,11 @@ not tested has no test of its own.
        says that a regroup handles one warp at a time and that a control
        micro-op changes its warp's state when its answer is sent.
      - low
-     - Not fixed in this change. The unit's owner sent a rewording of both
-       paragraphs (overlapping regroups, answer order between warps free,
-       internal pcs and masks written before the answer with nothing
-       visible) to the specification's owner.
-     - not tested
+     - Both sections now say that regroups of different warps overlap,
+       that the order of answers between warps is free, and that a warp's
+       state changes at the latest in the cycle of its answer, with nothing
+       of the warp issued in between.
+     - ``barrier_overlap_16_warps``, ``barrier_cross_cta_arrival``
    * - 36
      - Barrier build, pipelined unit. The plan's area counted bare flops
        only. The library has no enable flop, and the 16:1 read

@@ -846,7 +846,9 @@ states.
 
 At every cycle the active, ready, parked and CTA-waiting threads are disjoint
 and together equal the live threads. A control micro-op changes the states
-of its warp all at once, when its answer is sent. A thread's pc is kept only
+of its warp all at once, at the latest in the cycle in which its answer is
+sent, and the warp issues nothing between the control micro-op and its
+answer. A thread's pc is kept only
 while it is not active. An active thread is at the group's pc, which is the pc of the
 micro-op the group issues next.
 
@@ -1020,17 +1022,22 @@ same way, because it can never arrive at its CTA barrier.
 Meeting on one warp
 ~~~~~~~~~~~~~~~~~~~
 
-A regroup runs over a few cycles and handles one warp at a time. Control
-micro-ops of other warps wait in their collectors until it ends, and the
-front end sees only the later RESUME. A regroup cannot meet a launch of its
-own warp, because the warp is active and the launch is refused as busy. It
-cannot meet a fault at issue of its own warp, because the control micro-op is
-the warp's youngest and nothing else of the warp is in its buffer. A CTA
-release never finds the warp in a regroup, because a warp arrives only at the
-end of its regroup. A fault of another warp, a launch of another warp and a
-CTA release of other warps in the cycle of a regroup's answer each take
-effect, and their events are sent one per cycle. A reset ends every regroup
-and clears every warp's state, barriers included.
+Regroups of different warps overlap, and each works only on its own warp, so
+no warp's outcome depends on the timing of another warp's control micro-ops.
+The order in which two warps get their answers is free. A uniform BRA, a
+BSSY on a barrier that is not valid and does not yield, and an EXIT of the
+last live threads are answered in the cycle after the divergence unit takes
+them, and a regroup a few cycles later. A regroup cannot meet a launch of
+its own warp, because the warp is active and the launch is refused as busy.
+It cannot meet a fault at issue of its own warp, because the control
+micro-op is the warp's youngest and nothing else of the warp is in its
+buffer. A CTA release never finds the warp in a regroup, because a warp
+arrives only at the end of its regroup. A fault of another warp, a launch of
+another warp and a CTA release of other warps in the cycle of a regroup's
+answer each take effect, and their events are sent one per cycle. Two warps
+of one CTA whose regroups overlap arrive in the order of their answers, and
+the barrier releases once the last of them has arrived. A reset ends every
+regroup and clears every warp's state, barriers included.
 
 CTA barrier
 -----------

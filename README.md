@@ -414,10 +414,6 @@ prove.
   in flops instead of five RAM macros, so that a regroup can start in every
   cycle. The library has no enable flop, and the estimate in the
   architecture document is about 14,200 um² against 6,414 um² of macros.
-- Barrier build: the interface specification's sections on the warp state
-  and on requests meeting on one warp still describe one regroup at a time
-  (design review row 35). The unit now overlaps the regroups of different
-  warps, with the order of answers between warps free.
 - Greedy-then-oldest can leave the youngest warps without a turn for a long
   time. In `perf_divergent` warps 14 and 15 of the stack build issued
   nothing in the 20,000 measured cycles, and warp 15 of the barrier build
