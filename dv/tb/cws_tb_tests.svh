@@ -1860,7 +1860,9 @@ task automatic test_stall_causes();
   issued = trace_count;
   for (int w = 3; w < 13; w++) launch(w, sfu_only(3));
   wait_quiet();
+  // A warp whose three SFU micro-ops all issued has issued its EXIT too
   issued = trace_count - issued;
+  for (int w = 3; w < 13; w++) if (model.warps[w].state == MW_DONE) issued--;
   $display("INFO %0d of 30 SFU micro-ops issued with the SFU port refusing", issued);
   if (issued != UNIT_COLL_CAP + 1)
     fail($sformatf(
