@@ -1454,6 +1454,7 @@ task automatic test_random(int length);
     wait_idle();
   end
   final_checks();
+  $display("INFO random: %0d MMA micro-ops dispatched", mma_port.accepted);
 endtask
 // Launches written back to back, only the warp field changing between them
 task automatic test_launch_burst();
