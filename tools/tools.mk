@@ -6,7 +6,10 @@ VERILATOR_LINT_FLAGS ?= --lint-only -Wall --quiet-stats
 # The models' fast path is compiled with -Og in place of Verilator's -Os.
 # A file of the top-level model then compiles in 48 s in place of 82 s, and
 # the long tests take about 12% more user time.
-VERILATOR_SIM_FLAGS ?= --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique -MAKEFLAGS OPT_FAST=-Og
+# Verilator would join the C++ files into one file a compile job, and the
+# largest of those then takes most of the build alone while the other jobs
+# sit idle. --output-groups 0 compiles each file by itself.
+VERILATOR_SIM_FLAGS ?= --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique -MAKEFLAGS OPT_FAST=-Og --output-groups 0
 # Run-time options of a Verilator test binary, $(1) seed
 VERILATOR_RUN = +verilator+seed+$(1) +verilator+rand+reset+2
 
