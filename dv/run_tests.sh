@@ -29,14 +29,16 @@ declare -A unit_lists=([lsu]=$lsu_list [mma]=rtl/cws_mma.f)
 lsu_flags=--coverage-per-instance
 lsu_sva=formal/cws_lsu_sva.f,formal/cws_lsu_split_sva.f
 mma_flags=--coverage-per-instance
+# The coverage report reads no attached run, so those builds count nothing
 attach_lists=lsu,mma,formal/cws_sva.f,$lsu_sva,formal/cws_mma_sva.f,dv/attach/files.f,dv/tb/files.f
+attach_flags="--no-coverage-line --no-coverage-user"
 builds=(
   "stack sim tb_top rtl/cws_stack.f,formal/cws_sva.f,dv/tb/files.f dv/tests/tests.txt"
   "barrier sim tb_top rtl/cws_barrier.f,formal/cws_sva.f,dv/tb/files.f dv/tests/tests_barrier.txt +define+CWS_DIV_BARRIER"
   "lsu/full sim tb_lsu $lsu_list,$lsu_sva,dv/lsu/files.f dv/lsu/tests.txt $lsu_flags"
   "lsu/proof sim tb_lsu $lsu_list,$lsu_sva,dv/lsu/files.f dv/lsu/tests_proof.txt $lsu_flags +define+CWS_SIZE_PROOF"
-  "attached-stack - tb_top rtl/cws_stack.f,$attach_lists dv/attach/tests_stack.txt +define+CWS_TB_ATTACHED"
-  "attached-barrier - tb_top rtl/cws_barrier.f,$attach_lists dv/attach/tests_barrier.txt +define+CWS_TB_ATTACHED +define+CWS_DIV_BARRIER"
+  "attached-stack - tb_top rtl/cws_stack.f,$attach_lists dv/attach/tests_stack.txt +define+CWS_TB_ATTACHED $attach_flags"
+  "attached-barrier - tb_top rtl/cws_barrier.f,$attach_lists dv/attach/tests_barrier.txt +define+CWS_TB_ATTACHED +define+CWS_DIV_BARRIER $attach_flags"
   "mma/full sim tb_mma rtl/cws_mma.f,formal/cws_mma_sva.f,dv/mma/files.f dv/mma/tests.txt $mma_flags"
   "mma/layout sim tb_mma rtl/cws_mma.f,formal/cws_mma_sva.f,dv/mma/files.f dv/mma/tests_layout.txt $mma_flags +define+CWS_SIZE_LAYOUT"
 )

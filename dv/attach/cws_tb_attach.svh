@@ -413,9 +413,12 @@ class cws_mma_attached_port extends cws_var_port;
     if (pass_next && result_offered) return;
     pass_next = 0;
     if (presenting != null) return;
-    for (int w = 0; w < NUM_WARPS; w++)
-    foreach (inflight[w][i])
-    if (inflight[w][i].performed && due(inflight[w][i], cycle)) ready_taken.push_back(inflight[w][i]);
+    for (int w = 0; w < NUM_WARPS; w++) begin
+      for (int i = 0; i < inflight[w].size(); i++) begin
+        if (inflight[w][i].performed && due(inflight[w][i], cycle))
+          ready_taken.push_back(inflight[w][i]);
+      end
+    end
     if (ready_taken.size() > 0) presenting = ready_taken[rng.range(0, ready_taken.size() - 1)];
     else if (result_valid && accepted_order.size() > 0 && due(accepted_order[0], cycle)) begin
       pass_next  = 1;
