@@ -463,8 +463,9 @@ therefore works on many warps at once without any hazard between them. A
 request reads only its own warp's state, a later request of another warp
 never reads it, and the warp's own next request comes only after the
 answer. So no warp's outcome depends on another warp's timing. Assertions
-check that a request is never accepted, and a warp never launched, while
-the warp is in a stage, the hold register or the answer register.
+check that a request is never accepted while its warp is in a stage or the
+hold register, and that a warp is never launched while it is there or in
+the answer register.
 
 A quick request is decided in the cycle of the accept and answered in the
 next cycle. The quick requests are a uniform BRA and a BSSY on a barrier
@@ -679,8 +680,8 @@ accept cycle reads the warp's state, pc row and masks through the
 request's warp number, which comes straight from dispatch's control
 register, so the 16:1 multiplexers and their select buffering start at the
 beginning of the cycle. The release stage starts from registers and holds
-the barrier reductions (a 4-to-16 decode, a 32-bit reduction and a 16-way
-OR a lane, about 12 levels) side by side with the merge and a 32-bit
+the barrier reductions (a 4-to-16 decode, a 32-bit reduction and a 16:1
+select a lane, about 12 levels) side by side with the merge and a 32-bit
 compare. The select stage has the arrival check and the candidate step,
 the pick stage the priority encoder and the pc multiplexer, and the group
 stage the compares and the write enables of the warp's state.
