@@ -866,16 +866,30 @@ in 5,209 micro-ops. A Verilator run of the whole barrier list with
 
 The seven tests of overlapping regroups and cross-warp cases
 (``barrier_overlap_16_warps``, ``barrier_reset_mid_regroup`` and the
-``barrier_cross_`` tests) were added later and run under the simulator
-against the divergence unit that resolves one regroup at a time. Each passed
-at seeds 1, 2 and 3. There the 16 BRAs after the first release
-issued over 129 to 789 cycles, because their control micro-ops waited in the
-collectors for the unit, while the loop after the second release issued in
-15. The resets came with three to five warps waiting for a regroup, and
-``barrier_cross_bssy_bsync`` had four BSSYs issued 1 cycle after the
-partner's releasing BSYNC. With the
-barrier-build target, ``perf_divergent`` fails at 0.642 and is listed in
+``barrier_cross_`` tests) were added later. They were run against two
+divergence units, the one that resolves one regroup at a time and the
+pipelined one whose regroups of different warps overlap.
+
+With the first unit each of them passed under the simulator at seeds 1, 2
+and 3 and under Verilator at the seeds of the list, where
+``barrier_cross_relaunch`` still gave the other warps one round of the
+kernel in place of two. The 16 BRAs after the
+first release issued over 129 to 789 cycles, because their control
+micro-ops waited in the collectors for the unit, while the loop after the
+second release issued over 15. ``perf_divergent`` fails its target there at
+0.642 (busy 0.764, waiting 0.761) and is listed in
 ``dv/tests/known_issues.txt``.
+
+With the pipelined unit each of them passed under the simulator at seeds 1
+to 3, ``barrier_overlap_16_warps`` and ``barrier_reset_mid_regroup`` also at
+seeds 4 to 8 and the other four ``barrier_cross_`` tests at seeds 4 and 5.
+The 16 BRAs after the first release issued over 15 cycles, the resets came
+with three to six warps waiting for a regroup, and ``perf_divergent`` reached
+0.993, with the unit busy in 0.037 of the cycles and a control micro-op
+waiting for it in 0.016. In both units ``barrier_cross_bssy_bsync`` had four
+BSSYs issued 1 cycle after the partner's releasing BSYNC, and
+``barrier_cross_cta_arrival`` had the two last BARs of a round in
+consecutive cycles in 5 to 8 of the 24 rounds.
 
 The tests ``stall_pipeline_exact``, ``two_faults_one_cycle`` and
 ``sfu_lsu_outstanding_limit`` and the unit testbench ``tb_apb_regs`` cover a
