@@ -278,7 +278,8 @@ smallest insertion delay of either layout (207.0 ps for the stack build and
 included.
 
 Load-store unit. The rates come from its standalone testbench `tb_lsu` at the
-full size.
+full size. Its synthesis, layout, equivalence and gate-level figures were
+measured on the present RTL and constraints.
 
 | Result | Target | Measured | Measured by |
 |---|---|---|---|
@@ -288,16 +289,16 @@ full size.
 | Load hit, accept to result valid | at most 7 cycles | 7 cycles | `make test` (`lsu_perf_hit_latency`) |
 | Misses outstanding | 16 lines, merges of up to 4 micro-ops per line | 16 lines with 4 micro-ops on each | `make test` (`lsu_perf_misses_outstanding`) |
 | Line and branch coverage of the unit's RTL | 90% each | 100.0% of 709 lines and 234 branches, and all 74 cover points hit | `make coverage` |
-| Full-size synthesis, worst setup slack at 400 MHz, slow corner | at least 250 ps (10% of the period) | +98.5 ps with 386,907 cells, netlist built for 2,150 ps (missed, see Known issues) | `make synth BLOCK=lsu` |
-| Layout at 16 lanes and 16 shared banks: routed nets, router DRC | all routed, 0 violations | 246,559 of 246,559 routed, 0 violations | `make pnr BLOCK=lsu` |
-| Layout setup slack, WC and BC | 0 or more | +460.2 ps and +961.8 ps | `make pnr BLOCK=lsu` |
-| Layout hold slack, WC and BC | 0 or more | +53.1 ps and +12.8 ps | `make pnr BLOCK=lsu` |
+| Full-size synthesis, worst setup slack at 400 MHz, slow corner | at least 250 ps (10% of the period) | +109.7 ps with 385,971 cells, netlist built for 2,150 ps (missed, see Known issues) | `make synth BLOCK=lsu` |
+| Layout at 16 lanes and 16 shared banks: routed nets, router DRC | all routed, 0 violations | 245,960 of 245,960 routed, 0 violations | `make pnr BLOCK=lsu` |
+| Layout setup slack, WC and BC | 0 or more | +459.3 ps and +951.2 ps | `make pnr BLOCK=lsu` |
+| Layout hold slack, WC and BC | 0 or more | +53.8 ps and +9.5 ps | `make pnr BLOCK=lsu` |
 | Synthesized netlists at the layout and full size, and the routed layout netlist, equal to the RTL | proved | all three proved | `make equivalence BLOCK=lsu` |
 | Synthesized layout-size netlist runs `lsu_smoke`, and leaves reset from unknown state with every control output known | pass | pass | `make gatesim BLOCK=lsu` |
 
-The unit's layout-size netlist has 198,928 cells with 20 macros, on a die
-of 337.8 um square at 40% utilization, and its smallest clock insertion
-delay is 184.3 ps at the fast corner, above the 150 ps of neighbour latency
+The unit's layout-size netlist has 198,425 cells with 20 macros, on a die
+of 337.6 um square at 40% utilization, and its smallest clock insertion
+delay is 177.9 ps at the fast corner, above the 150 ps of neighbour latency
 in its constraints.
 
 Matrix-multiply-accumulate unit. The rates come from its standalone
@@ -355,11 +356,13 @@ prove.
   trace. On the unchanged design that task does not finish within its
   900 s limit, so `make formal` leaves it out. Under load, the p02 run of
   `make proof-strength` can reach the same limit.
-- The load-store unit's full-size synthesis keeps +98.5 ps of setup slack,
-  short of the 250 ps margin. The worst path runs from A1's address add and
-  fault checks into the PMT's fault record. One attempt with a head register
-  in the port buffer and the range check beside the add reached +92.6 ps and
-  was not taken in.
+- The load-store unit's full-size synthesis (`make synth BLOCK=lsu`) keeps
+  +109.7 ps of setup slack, short of the 250 ps margin. The worst path runs
+  from A1's address add and fault checks into the PMT's fault record. One
+  attempt with a head register in the port buffer and the range check
+  beside the add reached +92.6 ps and was not taken in. The unit's APB read
+  still decodes the address in the access phase, and its path from
+  `i_paddr[3]` to `o_prdata[31]` keeps +148.9 ps.
 - The matrix-multiply-accumulate unit's full-size synthesis
   (`make synth BLOCK=mma`) meets the 250 ps margin by 68 ps (+318.0 ps),
   and its figures move with small changes elsewhere in the design. Before
