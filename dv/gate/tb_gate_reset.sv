@@ -43,6 +43,10 @@ module tb_gate_reset;
   disp_t                      lsu_disp;
   operands_t                  lsu_operands;
   logic                       lsu_result_ready;
+  logic                       mma_valid;
+  disp_t                      mma_disp;
+  operands_t                  mma_operands;
+  logic                       mma_result_ready;
   logic                       pready;
   logic      [APB_DATA_W-1:0] prdata;
   logic                       pslverr;
@@ -98,6 +102,14 @@ module tb_gate_reset;
       .o_lsu_result_ready(lsu_result_ready),
       .i_lsu_result      ('0),
       .i_lsu_result_data ('0),
+      .o_mma_valid       (mma_valid),
+      .i_mma_ready       (1'b1),
+      .o_mma             (mma_disp),
+      .o_mma_operands    (mma_operands),
+      .i_mma_result_valid(1'b0),
+      .o_mma_result_ready(mma_result_ready),
+      .i_mma_result      ('0),
+      .i_mma_result_data ('0),
       .i_psel            (1'b0),
       .i_penable         (1'b0),
       .i_pwrite          (1'b0),
@@ -137,6 +149,8 @@ module tb_gate_reset;
     expect_known("o_sfu_result_ready", sfu_result_ready);
     expect_known("o_lsu_valid", lsu_valid);
     expect_known("o_lsu_result_ready", lsu_result_ready);
+    expect_known("o_mma_valid", mma_valid);
+    expect_known("o_mma_result_ready", mma_result_ready);
     expect_known("o_pready", pready);
     expect_known("o_pslverr", pslverr);
     expect_known("o_trace_valid", trace_valid);
@@ -149,6 +163,7 @@ module tb_gate_reset;
     end
     expect_low("o_sfu_result_ready", sfu_result_ready);
     expect_low("o_lsu_result_ready", lsu_result_ready);
+    expect_low("o_mma_result_ready", mma_result_ready);
     expect_low("o_pready", pready);
   endfunction
 
