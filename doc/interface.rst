@@ -306,6 +306,9 @@ first, then ``FAULT_BAD_CTRL``, then ``FAULT_REG_RANGE``. Register contents
 are undefined after reset and after a launch, and software writes a register
 before it reads it.
 
+Register ``r`` of warp ``w`` sits in bank ``(r + w) mod NUM_BANKS``. The bank
+matters only for timing: sources in one bank are read in different cycles.
+
 For example, a warp launched with 16 registers can use R0 to R15 and R255. A
 micro-op reading R16 faults and the warp drains.
 
