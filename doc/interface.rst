@@ -731,7 +731,8 @@ the last issuing warp while it can issue and otherwise picks the eldest warp
 by launch order. Loose round-robin (1) picks the first ready warp after the
 last issuer in warp-number order. A write to ``POLICY`` takes effect from the
 pick in the cycle after the APB access phase. Under round-robin a warp that
-is ready continuously issues within ``NUM_WARPS`` issue cycles.
+is ready continuously, and whose head is over no collector cap, issues within
+``NUM_WARPS`` issue cycles.
 
 Warp life
 ---------

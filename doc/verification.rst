@@ -846,15 +846,25 @@ The block's properties and the proofs that cover them are:
        in program order.
      - ``read_order.step``, ``read_order.eligible`` and ``read_order.reads``
        over the operand path, ``rf_bank`` for one bank
-   * - (2) Each issued micro-op is dispatched exactly once, and each result
-       is written exactly once.
-     - ``collector`` and ``writeback``
+   * - (2) Each issued micro-op is dispatched exactly once, to the port of
+       its unit, and each result is written exactly once. This holds on all
+       five ports.
+     - ``collector``, ``writeback.no_mma``, ``writeback.no_lsu``,
+       ``writeback.no_sfu`` and ``result_queue.order``
    * - (3) No bank is booked twice in a cycle.
-     - ``collector`` for the bank reads and ``writeback`` for the
-       register-file writes and the write-buffer credits
+     - ``collector`` for the bank reads and the three ``writeback`` tasks for
+       the register-file writes and the write-buffer credits
    * - (4) A ready warp issues within ``NUM_WARPS`` issue cycles under
        round-robin.
      - ``scheduler``
+   * - (6) Micro-ops of one of the SFU, LSU and MMA ports hold at most
+       ``UNIT_COLL_CAP`` collectors, and those of all three at most
+       ``VAR_COLL_CAP``.
+     - ``caps``
+   * - (7) A result offered on the SFU, LSU or MMA port is taken at the
+       latest in the third cycle of its offer that begins with a free
+       result-queue entry.
+     - ``result_queue.fair``
    * - (5) The active threads plus the stacked or barrier-held threads always
        equal the warp's live threads.
      - ``div_stack.warp0`` to ``div_stack.warp3`` (stack build) and
@@ -881,26 +891,27 @@ in one such run.
      - Run time
    * - ``read_order.step``, ``read_order.eligible`` and ``read_order.reads``
      - (1) Every operand of a tracked register, delivered on the ALU, FMA,
-       SFU or LSU port, equals the latest earlier write of the tracked warp
-       in program order, in every lane written since reset. The warp also
-       issues its micro-ops in the order of their fills.
+       SFU, LSU or MMA port, equals the latest earlier write of the tracked
+       warp in program order, in every lane written since reset. The warp
+       also issues its micro-ops in the order of their fills.
      - micro-op buffers, scheduler, scoreboard, collectors with reuse, bank
        arbiter, both banks with their write buffers, dispatch, writeback
      - induction, in three parts. With p01 the shortest run found that
        shows a wrong operand has 23 cycles (described below).
      - Reset in the first cycle only. Every warp is active from reset with 8
        registers at allocation base of its own number. Fills go to warps 0
-       and 1, with units ALU, FMA, SFU and LSU and registers R0 to R6 and
-       R255. Active mask and policy are free in every cycle. ALU and FMA
+       and 1, with units ALU, FMA, SFU, LSU and MMA and registers R0 to R6
+       and R255. Active mask and policy are free in every cycle. ALU and FMA
        return exactly one result 4 or 6 cycles after each dispatch with a
-       destination. The SFU and LSU each hold up to two dispatches and return
-       each exactly once, in any order, with its header, holding a result
-       until it is taken.
+       destination. The SFU, LSU and MMA each hold up to two dispatches and
+       return each exactly once, in any order, with its header, holding a
+       result until it is taken.
      - The APB registers, the warp table, launch, exit, faults and flushes,
        the divergence unit and control micro-ops, warps 2 and 3, and lanes
        not yet written (their launch value is not checked). Data bits 1 to
        31 of every lane, which no check reads, drop out of the model.
-     - 219 s, 80 s and 87 s
+     - 630 s, 283 s and 243 s with the MMA port and the caps (219 s, 80 s
+       and 87 s before), on a machine with a load average of about 25
    * - ``read_order.trace``
      - Every check of the three parts above, from reset, in cycles 10 to
        12. It adds nothing to the proof and is run by ``make
@@ -917,10 +928,12 @@ in one such run.
        fills a write buffer, drains it empty, and writes a fixed-latency
        result while an older variable-latency result is still out.
      - as ``read_order.step``
-     - covered within depth 22
+     - covered within depth 24
      - as ``read_order.step``
-     - Only shows the scenario is reachable, proves nothing about it.
-     - 88 s
+     - Only shows the scenario is reachable, proves nothing about it. With
+       the caps at the proof size one variable-latency micro-op at a time
+       holds a collector, and the trace needs depth 24 where 22 did before.
+     - 230 s
    * - ``rf_bank``
      - (1) for one bank: a read returns the latest earlier write of every
        lane of a tracked row.
@@ -933,16 +946,17 @@ in one such run.
      - 74 s
    * - ``collector``
      - (2) and (3): only a held micro-op is dispatched, unchanged since
-       issue, and a collector is busy exactly while it holds one. Every bank
-       read serves a slot that asks for that row.
+       issue and to the port of its unit (the MMA port only for an MMA
+       micro-op), and a collector is busy exactly while it holds one. Every
+       bank read serves a slot that asks for that row.
      - collectors, bank arbiter, dispatch
      - induction
      - Reset in the first cycle only. Issue only into a free collector, with
-       a known unit. Bank data, write releases, flushes, unit readies and
-       writeback signals are free.
-     - Operand values, scoreboard, writeback.
-     - 10 s
-   * - ``writeback``
+       a known unit (the MMA included). Bank data, write releases, flushes,
+       unit readies and writeback signals are free.
+     - Operand values, scoreboard, writeback, the collector caps.
+     - 16 s
+   * - ``writeback.no_mma``, ``writeback.no_lsu`` and ``writeback.no_sfu``
      - (2) and (3): one register-file write per cycle, no writeback slot
        booked twice, every fixed and variable result written exactly once in
        its slot or in queue order with its mask, used plus booked
@@ -952,20 +966,60 @@ in one such run.
      - Reset in the first cycle only. Collector age is a strict order of the
        busy collectors, a busy collector holds a known unit, no read on a
        bank whose drain is urgent, variable results held until taken. ALU and
-       FMA return exactly one result at their latency.
-     - Collectors and issue, whose outputs are free inputs here.
-     - 74 s
+       FMA return exactly one result at their latency. Each task holds one of
+       the SFU, LSU and MMA result ports idle, so every pair of them meets.
+     - Collectors and issue, whose outputs are free inputs here. All three
+       result ports active at once: that run passed once with a 900 s limit
+       in 743 s, beyond the 240 s limit, and ``result_queue.order`` covers
+       the three together at the queue.
+     - 177 s (``no_mma``) and 234 s (``no_sfu``). ``no_lsu`` ran out of the
+       240 s limit once, at a load average of about 35.
    * - ``scheduler``
      - (4) A warp that stays ready issues within ``NUM_WARPS`` issue cycles
        under round-robin, and a ready warp with a free collector never sees
-       an idle issue slot.
+       an idle issue slot. A ready warp is one whose head is also over no
+       collector cap. No SFU, LSU or MMA micro-op issues at its warp's
+       limit, and the scheduler's cap counts stay within the caps.
      - scheduler
      - induction
      - Reset in the first cycle only, round-robin policy throughout, the
-       tracked warp stays ready until it issues.
+       tracked warp stays ready until it issues. A result comes only for a
+       counted micro-op, and a dispatch of a variable-latency unit only
+       while a collector of that unit is counted.
      - Greedy-then-oldest, and the scoreboard and buffers behind the
        eligibility inputs.
-     - 3 s
+     - 11 s
+   * - ``caps``
+     - (6) on the collectors themselves, and the scheduler's counts equal
+       the collectors of each unit.
+     - scheduler, collectors, bank arbiter, dispatch
+     - induction
+     - Reset in the first cycle only. Heads and second entries of known
+       units. Every other scheduler input, bank data, write releases,
+       flushes, unit readies and writeback signals are free.
+     - Operand values, scoreboard, writeback.
+     - 21 s
+   * - ``result_queue.fair``
+     - (7), and no cycle takes more results than the queue has free
+       entries.
+     - writeback
+     - induction
+     - Reset in the first cycle only. A result stays offered until it is
+       taken. Bookings, fixed results, bank room and every header are free,
+       so the queue drains in any pattern.
+     - The rest of the block.
+     - 7 s
+   * - ``result_queue.order``
+     - (2) for variable results with all three result ports active: every
+       result taken with a destination is written once, in queue order
+       (results taken together queued SFU, LSU, MMA), with its mask.
+     - writeback
+     - bounded, depth 8, which takes results on all three ports in one
+       cycle and drains a full queue
+     - As ``result_queue.fair``, with no booked fixed-latency write.
+     - Fixed-latency writes, which the ``writeback`` tasks cover. At depth 11
+       the run did not finish within the 240 s limit.
+     - 43 s
    * - ``div_stack.warp0`` to ``div_stack.warp3``
      - (5) In the stack build the active threads, together with the stacked
        threads ANDed with the live mask, equal the live threads.

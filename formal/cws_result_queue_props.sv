@@ -1,6 +1,7 @@
 // Writeback result queue: a result offered on the SFU, LSU or MMA port is
 // taken at the latest in the third cycle of its offer that begins with a
-// free queue entry
+// free queue entry, and every result taken with a destination is written
+// once, in queue order, with its mask
 
 module cws_result_queue_props
   import cws_pkg::*;
@@ -137,6 +138,12 @@ module cws_result_queue_props
 
   always_comb begin
     assume ((offer & held_r) == held_r);
+`ifdef CWS_RESULT_ORDER
+    // The order check leaves out fixed-latency writes, which only delay a
+    // pop, so that its solver run stays within the time limit. The
+    // writeback proof covers them with two result ports at a time.
+    assume (!i_booking.valid);
+`endif
   end
 
   // Bound on a waiting result
@@ -155,6 +162,71 @@ module cws_result_queue_props
     assert property (@(posedge i_clk) disable iff (!rst_n)
         !(offer[p] && (u_writeback.count_r != 3'(4)) && (room_r == 2'd2)) || take[p]);
   end
+
+`ifdef CWS_RESULT_ORDER
+  // Variable results in order
+  // Results taken in one cycle are queued SFU, LSU, MMA, and every
+  // variable write must match the oldest taken result with a destination
+  // that is not yet written.
+  typedef struct packed {
+    logic [WARP_W-1:0]    warp;
+    logic [REG_W-1:0]     dst;
+    logic [NUM_LANES-1:0] mask;
+  } result_t;
+
+  localparam int REF_DEPTH = 8;
+  localparam int REF_PTR_W = $clog2(REF_DEPTH);
+
+  result_t [REF_DEPTH-1:0] ref_r;
+  logic    [REF_PTR_W-1:0] ref_head_r;
+  logic    [REF_PTR_W-1:0] ref_tail_r;
+  logic    [  REF_PTR_W:0] ref_count_r;
+  logic    [          2:0] write_take;
+  logic    [REF_PTR_W-1:0] lsu_slot;
+  logic    [REF_PTR_W-1:0] mma_slot;
+  result_t                 ref_head;
+
+  assign write_take = take & {i_mma_result.dst_en, i_lsu_result.dst_en, i_sfu_result.dst_en};
+  assign lsu_slot   = ref_tail_r + REF_PTR_W'(write_take[0]);
+  assign mma_slot   = lsu_slot + REF_PTR_W'(write_take[1]);
+  assign ref_head   = ref_r[ref_head_r];
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      ref_head_r  <= '0;
+      ref_tail_r  <= '0;
+      ref_count_r <= '0;
+    end else begin
+      if (write_take[0]) begin
+        ref_r[ref_tail_r] <= '{i_sfu_result.warp, i_sfu_result.dst, i_sfu_result.mask};
+      end
+      if (write_take[1]) begin
+        ref_r[lsu_slot] <= '{i_lsu_result.warp, i_lsu_result.dst, i_lsu_result.mask};
+      end
+      if (write_take[2]) begin
+        ref_r[mma_slot] <= '{i_mma_result.warp, i_mma_result.dst, i_mma_result.mask};
+      end
+      ref_tail_r <= mma_slot + REF_PTR_W'(write_take[2]);
+      ref_head_r <= ref_head_r + REF_PTR_W'(var_write_valid);
+      ref_count_r <= ref_count_r + (REF_PTR_W + 1)'(write_take[0])
+          + (REF_PTR_W + 1)'(write_take[1]) + (REF_PTR_W + 1)'(write_take[2])
+          - (REF_PTR_W + 1)'(var_write_valid);
+    end
+  end
+
+  p_var_write :
+  assert property (@(posedge i_clk) disable iff (!rst_n)
+      !var_write_valid
+      || ((ref_count_r != '0)
+          && release_reg.valid
+          && (release_reg.warp == ref_head.warp)
+          && (release_reg.reg_num == ref_head.dst)
+          && (bank_write[var_write_bank].mask == ref_head.mask)));
+
+  p_var_bounded :
+  assert property (@(posedge i_clk) disable iff (!rst_n) ref_count_r <= (REF_PTR_W + 1)'(4));
+
+`endif
 
   // No more results taken than the queue has room for
   p_no_overflow :

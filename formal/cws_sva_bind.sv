@@ -1047,7 +1047,99 @@ module cws_read_order_sva
 
 endmodule
 
+// Collector caps on the collectors themselves
+module cws_caps_sva
+  import cws_pkg::*;
+(
+    input logic                        i_clk,
+    input logic                        i_rst_n,
+    input logic   [NUM_COLLECTORS-1:0] i_coll_busy,
+    input issue_t [NUM_COLLECTORS-1:0] i_coll_uop
+);
+
+  localparam int HELD_W = $clog2(NUM_COLLECTORS + 1);
+
+  logic [HELD_W-1:0] sfu_held;
+  logic [HELD_W-1:0] lsu_held;
+  logic [HELD_W-1:0] mma_held;
+  logic [HELD_W+1:0] var_held;
+
+  always_comb begin
+    sfu_held = '0;
+    lsu_held = '0;
+    mma_held = '0;
+    for (int c = 0; c < NUM_COLLECTORS; c++) begin
+      sfu_held = sfu_held + HELD_W'(i_coll_busy[c] && (i_coll_uop[c].entry.unit == UNIT_SFU));
+      lsu_held = lsu_held + HELD_W'(i_coll_busy[c] && (i_coll_uop[c].entry.unit == UNIT_LSU));
+      mma_held = mma_held + HELD_W'(i_coll_busy[c] && (i_coll_uop[c].entry.unit == UNIT_MMA));
+    end
+    var_held = (HELD_W + 2)'(sfu_held) + (HELD_W + 2)'(lsu_held) + (HELD_W + 2)'(mma_held);
+  end
+
+  s_unit_cap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (sfu_held <= HELD_W'(UNIT_COLL_CAP)) && (lsu_held <= HELD_W'(UNIT_COLL_CAP))
+      && (mma_held <= HELD_W'(UNIT_COLL_CAP)))
+  else
+    $error(
+        "cws_caps_sva: %0d SFU, %0d LSU, %0d MMA micro-ops in collectors",
+        sfu_held,
+        lsu_held,
+        mma_held
+    );
+
+  s_var_cap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) var_held <= (HELD_W + 2)'(VAR_COLL_CAP))
+  else $error("cws_caps_sva: %0d variable-latency micro-ops in collectors", var_held);
+
+endmodule
+
+// Result queue bound: a waiting result is taken in the third cycle of its
+// offer that begins with a free entry
+module cws_result_queue_sva
+  import cws_pkg::*;
+(
+    input logic       i_clk,
+    input logic       i_rst_n,
+    input logic       i_sfu_result_valid,
+    input logic       o_sfu_result_ready,
+    input logic       i_lsu_result_valid,
+    input logic       o_lsu_result_ready,
+    input logic       i_mma_result_valid,
+    input logic       o_mma_result_ready,
+    input logic [2:0] count_r
+);
+
+  logic [2:0] offer;
+  logic [2:0] take;
+
+  assign offer = {i_mma_result_valid, i_lsu_result_valid, i_sfu_result_valid};
+  assign take  = offer & {o_mma_result_ready, o_lsu_result_ready, o_sfu_result_ready};
+
+  for (genvar p = 0; p < 3; p++) begin : g_port
+    logic [1:0] room_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || !offer[p] || take[p]) begin
+        room_r <= '0;
+      end else if ((count_r != 3'(4)) && (room_r != 2'd3)) begin
+        room_r <= room_r + 1'b1;
+      end
+    end
+
+    s_result_fair :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        offer[p] && (count_r != 3'(4)) && (room_r == 2'd2) |-> take[p])
+    else $error("cws_result_queue_sva: result port %0d passed over with room", p);
+  end
+
+endmodule
+
 bind cws_writeback cws_writeback_sva u_writeback_sva (.*);
+
+bind cws_writeback cws_result_queue_sva u_result_queue_sva (.*);
+
+bind cws_dispatch cws_caps_sva u_caps_sva (.*);
 
 bind cws_scheduler cws_scheduler_sva u_scheduler_sva (
     .o_issue_warp(o_issue.warp),

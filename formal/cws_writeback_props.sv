@@ -277,6 +277,18 @@ module cws_writeback_props
     if (mma_hold_r) begin
       assume (i_mma_result_valid && (i_mma_result == mma_result_r));
     end
+
+    // Two result ports at a time
+    // With all three active the solver needs about three times the
+    // proof's time limit, so each task leaves one port idle, and the
+    // result queue proof covers the three together.
+`ifdef CWS_WB_IDLE_SFU
+    assume (!i_sfu_result_valid);
+`elsif CWS_WB_IDLE_LSU
+    assume (!i_lsu_result_valid);
+`elsif CWS_WB_IDLE_MMA
+    assume (!i_mma_result_valid);
+`endif
   end
 
   // ALU and FMA models

@@ -13,7 +13,8 @@ FORMAL_JOBS ?= $(shell nproc)
 FORMAL_PROOFS := \
   scheduler \
   caps \
-  result_queue \
+  result_queue.fair \
+  result_queue.order \
   div_stack.warp0 \
   div_stack.warp1 \
   div_stack.warp2 \
@@ -23,7 +24,9 @@ FORMAL_PROOFS := \
   div_barrier.election \
   div_barrier.pc_row \
   collector \
-  writeback \
+  writeback.no_mma \
+  writeback.no_lsu \
+  writeback.no_sfu \
   rf_bank \
   read_order.step \
   read_order.eligible \
