@@ -910,8 +910,8 @@ in one such run.
        the divergence unit and control micro-ops, warps 2 and 3, and lanes
        not yet written (their launch value is not checked). Data bits 1 to
        31 of every lane, which no check reads, drop out of the model.
-     - 630 s, 283 s and 243 s with the MMA port and the caps (219 s, 80 s
-       and 87 s before), on a machine with a load average of about 25
+     - 630 s, 456 s and 328 s with the MMA port and the caps (219 s, 80 s
+       and 87 s before), on a machine with a load average of 25 to 35
    * - ``read_order.trace``
      - Every check of the three parts above, from reset, in cycles 10 to
        12. It adds nothing to the proof and is run by ``make
