@@ -972,8 +972,9 @@ in one such run.
        result ports active at once: that run passed once with a 900 s limit
        in 743 s, beyond the 240 s limit, and ``result_queue.order`` covers
        the three together at the queue.
-     - 177 s (``no_mma``) and 234 s (``no_sfu``). ``no_lsu`` ran out of the
-       240 s limit once, at a load average of about 35.
+     - 177 s (``no_mma``), 234 s (``no_sfu``) and 218 s (``no_lsu``), at a
+       load average of about 35. ``no_lsu`` also ran out of the 240 s limit
+       in two runs at that load, so these tasks have little margin.
    * - ``scheduler``
      - (4) A warp that stays ready issues within ``NUM_WARPS`` issue cycles
        under round-robin, and a ready warp with a free collector never sees
