@@ -538,9 +538,12 @@ Where a test needs another program in the barrier build, the table says so.
    * - ``mma_pair_reuse``
      - One warp alone runs MMA pairs with reuse on A and B, the two slices
        of one MMA. With the second of each pair held in the front end until
-       the first is offered, READ_COUNT must rise by exactly 4 a pair. Sent
-       back to back, the second takes another collector and a pair must read
-       6 rows. ISSUE_COUNT must rise by 2 a pair in both runs.
+       the first is offered, READ_COUNT must rise by exactly 4 a pair. The
+       pairs are then sent freely, with the C of every other pair in the
+       bank of its B, so that some seconds issue before their first's
+       dispatch cycle. Such a pair must read 6 rows and every other pair 4,
+       and at least one pair must read 6. ISSUE_COUNT must rise by 2 a pair
+       in both runs.
      - X4
    * - ``mma_chain``
      - Four warps each run six MMAs a slice, every D the next C, over the
@@ -576,10 +579,11 @@ Where a test needs another program in the barrier build, the table says so.
      - X4
    * - ``var_ports_stalled_caps``
      - Three phases in which two of the SFU, LSU and MMA ports refuse their
-       dispatches (2,000 cycles for the SFU and LSU, then 800 cycles each
-       for LSU and MMA, and MMA and SFU) under round-robin. Two warps bring
-       the first unit to its cap of 4 collectors, two more bring the three
-       units together to their cap of 6, and warps 4 to 15 run ALU work.
+       dispatches under round-robin. Two warps bring the first unit to its
+       cap of 4 collectors, two more bring the three units together to
+       their cap of 6, and warps 4 to 15 run ALU work. The ports then keep
+       refusing for 2,000 cycles (SFU and LSU), then 600 cycles (LSU and
+       MMA, and MMA and SFU).
        Every ALU warp must issue, ALU micro-ops must issue in every block of
        100 cycles, and the ALU issue rate is printed without a target.
      - X5
