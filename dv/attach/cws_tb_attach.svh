@@ -331,6 +331,10 @@ class cws_mma_attached_port extends cws_var_port;
     row_data_t  d;
     logic [1:0] cause;
     int         saturated;
+    lanes_t     a_known;
+    lanes_t     b_known;
+    lanes_t     c_known;
+    lanes_t     known;
     if (accepted_order.size() == 0) begin
       errors.push_back($sformatf("mma: unit result for warp %0d dst %0d/%0d with nothing accepted",
                                  result.warp, result.dst_en, result.dst));
@@ -355,10 +359,16 @@ class cws_mma_attached_port extends cws_var_port;
       a[l] = q.ops[0][l];
       b[l] = q.ops[1][l];
       c[l] = q.ops[2][l];
+      a_known[l] = !$isunknown(a[l]);
+      b_known[l] = !$isunknown(b[l]);
+      c_known[l] = !$isunknown(c[l]);
     end
     cws_mma_ref_pkg::mma_ref_compute(q.disp.opcode, a, b, c, q.disp.mask, d, cause, saturated);
+    // A four-state simulator carries a never-written register lane as X, and
+    // every element of D that reads it is then unknown too
+    known = cws_ref_model_pkg::mma_known(q.disp.opcode, a_known, b_known, c_known);
     for (int l = 0; l < NUM_LANES; l++) begin
-      if (data[l] !== d[l]) begin
+      if (known[l] && data[l] !== d[l]) begin
         errors.push_back($sformatf(
                          "mma: warp %0d pc %0d opcode %02h lane %0d returned %08h, reference %08h",
                          q.disp.warp,
