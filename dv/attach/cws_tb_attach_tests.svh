@@ -44,15 +44,20 @@ endfunction
 
 task automatic test_perf_mma(bit mix);
   longint issued, accepted;
+  logic [31:0] reads_before, reads_after;
   real mma_rate, total_rate;
   start_clean();
   for (int w = 0; w < NUM_WARPS; w++) launch(w, mix ? mma_mix_kernel(w) : mma_pair_kernel(w));
   wait_cycles(MMA_RATE_WARMUP);
+  apb_read(ADDR_READ_COUNT, reads_before);
   issued = trace_count;
   accepted = mma_port.accepted;
   wait_cycles(MMA_RATE_WINDOW);
   mma_rate = real'(mma_port.accepted - accepted) / real'(MMA_RATE_WINDOW);
   total_rate = real'(trace_count - issued) / real'(MMA_RATE_WINDOW);
+  apb_read(ADDR_READ_COUNT, reads_after);
+  $display("INFO %0d register reads for %0d MMA micro-ops and %0d others", reads_after - reads_before,
+           mma_port.accepted - accepted, trace_count - issued - (mma_port.accepted - accepted));
   if (mix) begin
     $display("INFO MMA micro-ops %0.3f a cycle, others %0.3f", mma_rate, total_rate - mma_rate);
     perf_report("mma_alu_mix_issue_rate", total_rate, ">=", 0.85);
