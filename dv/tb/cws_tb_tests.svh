@@ -1454,6 +1454,7 @@ task automatic test_random(int length);
     wait_idle();
   end
   final_checks();
+  $display("INFO random: %0d MMA micro-ops dispatched", mma_port.accepted);
 endtask
 // Launches written back to back, only the warp field changing between them
 task automatic test_launch_burst();
@@ -1860,7 +1861,9 @@ task automatic test_stall_causes();
   issued = trace_count;
   for (int w = 3; w < 13; w++) launch(w, sfu_only(3));
   wait_quiet();
+  // A warp whose three SFU micro-ops all issued has issued its EXIT too
   issued = trace_count - issued;
+  for (int w = 3; w < 13; w++) if (model.warps[w].state == MW_DONE) issued--;
   $display("INFO %0d of 30 SFU micro-ops issued with the SFU port refusing", issued);
   if (issued != UNIT_COLL_CAP + 1)
     fail($sformatf(
