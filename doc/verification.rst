@@ -1015,8 +1015,8 @@ in one such run.
        the divergence unit and control micro-ops, warps 2 and 3, and lanes
        not yet written (their launch value is not checked). Data bits 1 to
        31 of every lane, which no check reads, drop out of the model.
-     - 630 s, 283 s and 243 s with the MMA port and the caps (219 s, 80 s
-       and 87 s before), on a machine with a load average of about 25
+     - 630 s, 456 s and 328 s with the MMA port and the caps (219 s, 80 s
+       and 87 s before), on a machine with a load average of 25 to 35
    * - ``read_order.trace``
      - Every check of the three parts above, from reset, in cycles 10 to
        12. It adds nothing to the proof and is run by ``make
@@ -1077,8 +1077,9 @@ in one such run.
        result ports active at once: that run passed once with a 900 s limit
        in 743 s, beyond the 240 s limit, and ``result_queue.order`` covers
        the three together at the queue.
-     - 177 s (``no_mma``) and 234 s (``no_sfu``). ``no_lsu`` ran out of the
-       240 s limit once, at a load average of about 35.
+     - 177 s (``no_mma``), 234 s (``no_sfu``) and 218 s (``no_lsu``), at a
+       load average of about 35. ``no_lsu`` also ran out of the 240 s limit
+       in two runs at that load, so these tasks have little margin.
    * - ``scheduler``
      - (4) A warp that stays ready issues within ``NUM_WARPS`` issue cycles
        under round-robin, and a ready warp with a free collector never sees
