@@ -1641,3 +1641,95 @@ the monitor and counted one cycle later.
   ``c_err_count_saturated``: backpressure on the result port, an empty mask,
   a completion without a destination, and more errors than the narrow
   ``ERR_COUNT`` can hold.
+
+Attached build
+--------------
+
+The attached build of ``tb_top`` (define ``CWS_TB_ATTACHED``) puts the real
+load-store unit on the issue stage's LSU port and the real
+matrix-multiply-accumulate unit on its MMA port, in both divergence builds.
+Everything else in the testbench stays as in the builds above, so the SIMT
+model checks every dispatch and every register value, and the port models
+of both units are subclasses that offer the units' readies and results on
+the ports in place of their own. The proofs' checkers of both units
+(``formal/cws_lsu_sva.f``, ``formal/cws_lsu_split_sva.f`` and
+``formal/cws_mma_sva.f``) are bound into the units, as in their standalone
+builds. Neither unit's APB4 slave is driven.
+
+The LSU side works as the load-store unit's verification plan describes.
+The issue stage's testbench addresses whole words with two LSU opcodes of
+its own, so a thin adapter turns word address ``a`` into byte address
+``4a`` and the two opcodes into LD.32 and ST.32, and the memory-side model
+behind the unit starts from the issue stage's memory image. The port
+model's ready settings gate the issue stage's valid toward the unit and the
+unit's ready toward the issue stage in the same cycle.
+
+The MMA unit takes the issue stage's dispatch header and operands as they
+are, because the two ports have the same types. The port model gates the
+request in the same way as for the LSU. The unit returns its results in
+acceptance order, and each one is checked when it leaves the unit: its
+header against the oldest micro-op accepted, every lane of its row against
+the reference arithmetic applied to the rows the unit received, and the
+error event against the reference cause. An error event must come exactly
+with the result of a micro-op whose opcode is invalid, so a test that sends
+only valid opcodes fails on any error event. A result whose micro-op has
+reached its ready cycle passes straight to the issue stage, and the issue
+stage's result ready goes back to the unit. A result that the port model's
+latency or hold settings keep back is taken from the unit at once and
+offered to the issue stage when it is due, in any order among the results
+taken this way. The unit itself holds at most six micro-ops, so this is how
+a test keeps more MMA micro-ops of a warp outstanding than the unit holds.
+
+``dv/attach/tests_stack.txt`` and ``dv/attach/tests_barrier.txt`` list the
+tests of the two builds: the issue stage's tests that use the LSU port, the
+MMA tests, ``random`` (whose warps launched with every lane get MMA
+micro-ops) and two rate tests. Tests that hold one warp's LSU results, or
+keep more LSU micro-ops outstanding than the unit's table holds, are left
+out, because the load-store unit cannot be made to do either. A known issue
+of the attached build is listed as ``attached/NAME``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 52 24
+
+   * - Test
+     - What it measures
+     - Target
+   * - ``perf_mma_pairs``
+     - 16 warps of independent MMA pairs over 20,000 cycles, MMA micro-ops
+       taken by the unit per cycle. The first micro-op of each pair keeps A
+       and B with its reuse bits for the second, which then reads only its
+       C if it issues at or after the first's dispatch cycle.
+     - at least 0.45
+   * - ``perf_mma_alu_mix``
+     - 16 warps, each repeating one MMA pair and two independent
+       two-source ALU micro-ops, over 20,000 cycles, micro-ops issued per
+       cycle
+     - at least 0.85
+
+Register ``r`` of warp ``w`` sits in bank ``(r + w) mod 4``, so both kernels
+place their registers by ``r mod 4``. In ``perf_mma_pairs`` A, B and the
+two C slices are R4 to R7, one in each bank, and the D slices rotate over
+R8 to R31. In ``perf_mma_alu_mix`` each group of four micro-ops reads two
+rows from every bank (the pair's R4 to R7 and the ALU micro-ops' R8 to R11)
+and writes one row into every bank.
+
+Both rate tests were run in the attached stack build under Verilator, built
+and run as ``make test`` does it. ``perf_mma_pairs`` measured 0.497 MMA
+micro-ops a cycle. Its window read 30,299 register rows for 9,948 MMA
+micro-ops, so under greedy-then-oldest most pairs issued back to back, the
+second micro-op took another collector, and a pair read six rows. The
+banks still did not limit the rate. ``perf_mma_alu_mix`` measured 0.995
+micro-ops a cycle, 0.488 of them MMA micro-ops. In the same build every
+other test of ``dv/attach/tests_stack.txt`` passed, except
+``mma_pair_reuse``, whose free-running phase then expected a fixed count of
+register reads. That phase was rewritten to take its count from the issue
+and dispatch cycles it sees, and it then passed under the simulator. Under
+the simulator both lists passed, except the rate tests, which were not run
+there, and two runs that raise assertions on four-state values.
+``lsu_order_bank_conflict`` fires ``cws_rf_bank_sva`` (a read that does not
+return the latest write) 1,280 times, in the builds without the units too
+and on the tree before the MMA port, while the test itself passes.
+``mma_outstanding_limit`` reads registers that its program never wrote,
+whose X lanes make the MMA unit's assertion ``a_saturated_range`` fire.
+``make test`` runs no attached test under the simulator.

@@ -169,7 +169,7 @@ targets and reports every failure before it stops:
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds and the load-store unit at the full, layout and proof sizes, and on the MMA unit at the full and layout sizes (it is defined at 32 and 16 lanes only). Every waiver is in the `Makefile` with its reason. |
 | `make elab` | Synthesis reads both builds and both companion units at the full size, with and without the ASAP7 macros, and at the layout size, and refuses latches, combinational loops and undriven or multiply driven nets. |
-| `make test` | `dv/run_tests.sh` builds every testbench once, with coverage counting: the unit testbenches, the top-level testbench of each build, the load-store unit's standalone testbench at the full and proof sizes and the MMA unit's at the full and layout sizes, each with the unit's proof checkers bound in, and the issue stage's testbench with the load-store unit on its LSU port (both builds). It runs every test of `dv/tests/tests.txt` (stack build), `dv/tests/tests_barrier.txt` (barrier build), `dv/lsu/tests*.txt` and `dv/mma/tests*.txt`, runs a short subset again under the simulator, and prints `N passed, N failed` over everything. |
+| `make test` | `dv/run_tests.sh` builds every testbench once, with coverage counting: the unit testbenches, the top-level testbench of each build, the load-store unit's standalone testbench at the full and proof sizes and the MMA unit's at the full and layout sizes, each with the unit's proof checkers bound in, and the attached build of the issue stage's testbench, with the load-store and MMA units and their proof checkers on its LSU and MMA ports (both divergence builds). It runs every test of `dv/tests/tests.txt` (stack build), `dv/tests/tests_barrier.txt` (barrier build), `dv/lsu/tests*.txt`, `dv/mma/tests*.txt` and `dv/attach/tests_*.txt`, runs a short subset again under the simulator, and prints `N passed, N failed` over everything. |
 | `make formal` | SymbiYosys proofs of the issue stage and the load-store unit at the proof size, and of the MMA unit at 16 lanes, each by induction or to a stated depth, including the read-order proof. |
 | `make mutants` | Runs the planted one-line RTL faults of `mutants/mutants.tsv` (deliberate test bugs, applied to copies only) against their tests. |
 | `make coverage` | Line and branch coverage of each build's RTL from the data that `make test` leaves, with the exclusions of `coverage/exclusions*.txt`, and the test plan's cover points. It runs `make test` first when there is no data. |
@@ -183,8 +183,22 @@ at a time. The runner also starts no more builds at once than one for each
 builds it). It starts the large testbench builds first, as they
 are listed in `dv/run_tests.sh`, then the random, long and perf runs of
 each built testbench, then the unit testbench builds and the other runs.
-The models' fast path is compiled with `-Og` in place of Verilator's `-Os`,
-which cuts its compile time by about 40% for about 12% more run time.
+
+The builds take most of the time, and the runs little: the whole stack
+list runs in about 250 s of processor time. Three settings keep the builds
+short. The models' fast path is compiled with `-Og` in place of
+Verilator's `-Os`, which cuts its compile time by about 40% for about 12%
+more run time. Each generated C++ file is compiled by itself
+(`--output-groups 0`). Verilator would otherwise join them into one file a
+compile job, and the largest joined file of a top-level model then
+compiles alone for most of the build while the other jobs have nothing
+left. Built with two jobs as `make test` builds it, the attached stack
+testbench with joined files took 15 minutes with one job idle for most of
+them, and 18 minutes of processor time. Compiled file by file, its largest
+file takes 25 s and all of them about 12 minutes of processor time. The
+attached builds count no coverage, because the coverage report reads only
+the other builds' runs. These builds were timed by hand on a loaded
+eight-core machine, so the figures are rough.
 
 Tests listed in `dv/tests/known_issues.txt` still run. Their failures are
 reported as known issues and do not fail `make test`. Any other failure, a
@@ -231,7 +245,8 @@ Murphi models (rumur), outside CI, as `model/README.rst` describes.
 | `dv/unit/` | Unit testbenches, one folder each with its `files.f` |
 | `dv/tests/` | Test lists of the two builds, and `known_issues.txt` for failing tests that do not fail CI (one at present). The tests build their programs in the testbench, so no input files are kept |
 | `dv/gate/` | Netlist shells and reset checks for the gate-level runs |
-| `dv/lsu/` | Load-store unit reference model, memory-side model, standalone testbench, the attached build of the issue stage's testbench, and their test lists |
+| `dv/lsu/` | Load-store unit reference model, memory-side model, standalone testbench and its test lists |
+| `dv/attach/` | Attached build of the issue stage's testbench, with the load-store and MMA units on their ports, its rate tests and its test lists |
 | `dv/mma/` | Matrix-multiply-accumulate unit reference arithmetic, standalone testbench and its test lists |
 | `model/` | Murphi models of the load-store unit's protocol and their findings |
 | `formal/` | Formal proofs at the proof size and their checkers for simulation |
@@ -440,10 +455,12 @@ to 211.8 ps at the slow corner.
 - The MMA unit's mutant m73 survives and is waived in
   `mutants/waivers.txt`. The waiver rests on an argument from the
   sequencer's pass order, not on an equivalence run.
-- The issue stage's MMA port is not in this tree, so the MMA unit runs only
-  in its standalone testbench.
-- The proofs' checkers are bound into the load-store unit's standalone
-  testbench builds, not into the attached builds.
 - `make ci` took 28 minutes (1,701 s) on an eight-core machine, the tests
-  21 minutes of it, against an aim of about half an hour. The time on a
-  two-core machine has not been measured.
+  21 minutes of it, against an aim of about half an hour, before the
+  attached build took the MMA unit and before the models were compiled
+  file by file. On two cores (`taskset -c 0,1`) that tree built the stack,
+  barrier and two attached top-level testbenches in 714 s, 805 s, 824 s and
+  917 s with joined files, and its whole list was still running when these
+  figures were taken. `make ci` has not been timed since, on either
+  machine, so the aims of about 30 minutes on eight cores and under 100
+  minutes on two are not yet shown to hold.
