@@ -572,8 +572,9 @@ Attached build
 --------------
 
 A second build of the issue stage's ``tb_top`` puts the real unit on the
-issue stage's LSU port, with the memory-side model behind it. The define
-``CWS_TB_LSU_ATTACHED`` makes the LSU port model a subclass that offers the
+issue stage's LSU port, with the memory-side model behind it, and the
+matrix-multiply-accumulate unit on the MMA port. The define
+``CWS_TB_ATTACHED`` makes the LSU port model a subclass that offers the
 unit's ready and results on the port instead of its own. The unit's outputs
 come from registered state, so the copy taken just after the rising edge
 holds for the cycle. The issue stage's testbench addresses whole words with
@@ -583,9 +584,9 @@ memory side starts from the issue stage's memory image. The issue stage's
 reference model checks every load through the operands of later micro-ops,
 the port model compares every load lane with the model's value when the
 result is taken, and the final memory check reads the memory side.
-``dv/lsu/tests_attached.txt`` and ``dv/lsu/tests_attached_barrier.txt`` list
-the issue stage's tests that use the port, for the stack and the barrier
-build. A known issue of this build is listed as ``attached/NAME``.
+``dv/attach/tests_stack.txt`` and ``dv/attach/tests_barrier.txt`` list
+the issue stage's tests that use the port, and the MMA tests, for the stack
+and the barrier build. A known issue of this build is listed as ``attached/NAME``.
 
 The port model's ready settings hold back a dispatch by gating the issue
 stage's valid toward the unit and the ready toward the issue stage in the
@@ -602,7 +603,7 @@ Running
 issue stage's builds, ``tb_lsu`` at both sizes against ``rtl/cws_lsu.f``
 and the attached build in both divergence builds. The proofs' checkers
 (``formal/cws_lsu_sva.f`` and ``formal/cws_lsu_split_sva.f``) are bound
-into both ``tb_lsu`` builds. The first test of each standalone list runs
+into both ``tb_lsu`` builds and both attached builds. The first test of each standalone list runs
 again under the simulator. A failing test listed in
 ``dv/tests/known_issues.txt`` does not fail the run.
 
