@@ -1714,14 +1714,14 @@ R8 to R31. In ``perf_mma_alu_mix`` each group of four micro-ops reads two
 rows from every bank (the pair's R4 to R7 and the ALU micro-ops' R8 to R11)
 and writes one row into every bank.
 
-Both rate tests were run in the attached stack build under Verilator, built
+Both rate tests were run in both attached builds under Verilator, built
 and run as ``make test`` does it. ``perf_mma_pairs`` measured 0.497 MMA
-micro-ops a cycle. Its window read 30,299 register rows for 9,948 MMA
+micro-ops a cycle in the stack build and 0.498 in the barrier build. Its window read 30,299 register rows for 9,948 MMA
 micro-ops, so under greedy-then-oldest most pairs issued back to back, the
 second micro-op took another collector, and a pair read six rows. The
 banks still did not limit the rate. ``perf_mma_alu_mix`` measured 0.995
-micro-ops a cycle, 0.488 of them MMA micro-ops. In the same build every
-other test of ``dv/attach/tests_stack.txt`` passed, except
+micro-ops a cycle in both builds, 0.488 of them MMA micro-ops. In the same
+builds every other test of both lists passed, except
 ``mma_pair_reuse``, whose free-running phase then expected a fixed count of
 register reads. That phase was rewritten to take its count from the issue
 and dispatch cycles it sees, and it then passed under the simulator. Under
