@@ -1716,10 +1716,12 @@ and writes one row into every bank.
 
 Both rate tests were run in both attached builds under Verilator, built
 and run as ``make test`` does it. ``perf_mma_pairs`` measured 0.497 MMA
-micro-ops a cycle in the stack build and 0.498 in the barrier build. Its window read 30,299 register rows for 9,948 MMA
-micro-ops, so under greedy-then-oldest most pairs issued back to back, the
-second micro-op took another collector, and a pair read six rows. The
-banks still did not limit the rate. ``perf_mma_alu_mix`` measured 0.995
+micro-ops a cycle in the stack build and 0.498 in the barrier build, close
+to the unit's one micro-op every two cycles. Its window in the stack build
+read 30,299 register rows for 9,948 MMA micro-ops, so under
+greedy-then-oldest most pairs issued back to back, the second micro-op
+took another collector, and a pair read six rows. The banks still did not
+limit the rate. ``perf_mma_alu_mix`` measured 0.995
 micro-ops a cycle in both builds, 0.488 of them MMA micro-ops. In the same
 builds every other test of both lists passed, except
 ``mma_pair_reuse``, whose free-running phase then expected a fixed count of
