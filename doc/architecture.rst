@@ -672,8 +672,11 @@ in one stage and a fixed latency, and they cost area.
      - about 14,200 um²
 
 So the unit grows by about 7,800 um² net, before buffering. The numbers
-are estimates from the library's cell areas, and ``make synth`` gives the
-real count.
+are estimates from the library's cell areas. ``make synth
+DIVERGENCE=barrier`` at full size measured the whole block at 101,084 um²
+with 113,396 flops and 64 macros, against 92,076 um², 83,212 flops and 69
+macros for the one-at-a-time unit, so the pipelined unit costs about
+9,000 um², some 10% of the block.
 
 Each stage keeps to the logic depth of one of the old election steps. The
 accept cycle reads the warp's state, pc row and masks through the
@@ -691,7 +694,8 @@ In ``make synth DIVERGENCE=barrier`` at full size (netlist built for the
 slack. It runs from the request's warp number in dispatch's control
 register through the warp's state to the answer register, which is the
 quick answer. The block's worst path, +200.2 ps, is outside the unit (a
-collector's age register to a register-file bank's address).
+collector's age register to a register-file bank's address). The same run
+on the one-at-a-time unit gave +166.4 ps.
 
 Budgets
 -------

@@ -422,8 +422,9 @@ to 211.8 ps at the slow corner.
   a cycle. `perf_divergent` is not limited by it.
 - Barrier build: the divergence unit keeps the thread pcs and barrier masks
   in flops instead of five RAM macros, so that a regroup can start in every
-  cycle. The library has no enable flop, and the estimate in the
-  architecture document is about 14,200 um² against 6,414 um² of macros.
+  cycle. Full-size synthesis measures the barrier build at 101,084 um²
+  with 113,396 flops, against 92,076 um² and 83,212 flops before, so about
+  9,000 um² more (`make synth DIVERGENCE=barrier`).
 - Barrier build: the interface specification's sections on the warp state
   and on requests meeting on one warp still describe one regroup at a time
   (design review row 35). The unit now overlaps the regroups of different
