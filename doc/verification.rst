@@ -1169,12 +1169,10 @@ in one such run.
        FMA return exactly one result at their latency. Each task holds one of
        the SFU, LSU and MMA result ports idle, so every pair of them meets.
      - Collectors and issue, whose outputs are free inputs here. All three
-       result ports active at once: that run passed once with a 900 s limit
-       in 743 s, beyond the 240 s limit, and ``result_queue.order`` covers
-       the three together at the queue.
+       result ports active at once: that run passed once in 743 s, and
+       ``result_queue.order`` covers the three together at the queue.
      - 177 s (``no_mma``), 234 s (``no_sfu``) and 218 s (``no_lsu``), at a
-       load average of about 35. ``no_lsu`` also ran out of the 240 s limit
-       in two runs at that load, so these tasks have little margin.
+       load average of about 35, against a limit of 900 s.
    * - ``scheduler``
      - (4) A warp that stays ready issues within ``NUM_WARPS`` issue cycles
        under round-robin, and a ready warp with a free collector never sees

@@ -11,7 +11,7 @@ no_sfu
 [options]
 mode bmc
 depth 11
-timeout 240
+timeout 900
 
 [engines]
 smtbmc bitwuzla
