@@ -306,6 +306,9 @@ first, then ``FAULT_BAD_CTRL``, then ``FAULT_REG_RANGE``. Register contents
 are undefined after reset and after a launch, and software writes a register
 before it reads it.
 
+Register ``r`` of warp ``w`` sits in bank ``(r + w) mod NUM_BANKS``. The bank
+matters only for timing: sources in one bank are read in different cycles.
+
 For example, a warp launched with 16 registers can use R0 to R15 and R255. A
 micro-op reading R16 faults and the warp drains.
 
@@ -731,7 +734,8 @@ the last issuing warp while it can issue and otherwise picks the eldest warp
 by launch order. Loose round-robin (1) picks the first ready warp after the
 last issuer in warp-number order. A write to ``POLICY`` takes effect from the
 pick in the cycle after the APB access phase. Under round-robin a warp that
-is ready continuously issues within ``NUM_WARPS`` issue cycles.
+is ready continuously, and whose head is over no collector cap, issues within
+``NUM_WARPS`` issue cycles.
 
 Warp life
 ---------

@@ -539,9 +539,12 @@ Where a test needs another program in the barrier build, the table says so.
    * - ``mma_pair_reuse``
      - One warp alone runs MMA pairs with reuse on A and B, the two slices
        of one MMA. With the second of each pair held in the front end until
-       the first is offered, READ_COUNT must rise by exactly 4 a pair. Sent
-       back to back, the second takes another collector and a pair must read
-       6 rows. ISSUE_COUNT must rise by 2 a pair in both runs.
+       the first is offered, READ_COUNT must rise by exactly 4 a pair. The
+       pairs are then sent freely, with the C of every other pair in the
+       bank of its B, so that some seconds issue before their first's
+       dispatch cycle. Such a pair must read 6 rows and every other pair 4,
+       and at least one pair must read 6. ISSUE_COUNT must rise by 2 a pair
+       in both runs.
      - X4
    * - ``mma_chain``
      - Four warps each run six MMAs a slice, every D the next C, over the
@@ -577,10 +580,11 @@ Where a test needs another program in the barrier build, the table says so.
      - X4
    * - ``var_ports_stalled_caps``
      - Three phases in which two of the SFU, LSU and MMA ports refuse their
-       dispatches (2,000 cycles for the SFU and LSU, then 800 cycles each
-       for LSU and MMA, and MMA and SFU) under round-robin. Two warps bring
-       the first unit to its cap of 4 collectors, two more bring the three
-       units together to their cap of 6, and warps 4 to 15 run ALU work.
+       dispatches under round-robin. Two warps bring the first unit to its
+       cap of 4 collectors, two more bring the three units together to
+       their cap of 6, and warps 4 to 15 run ALU work. The ports then keep
+       refusing for 2,000 cycles (SFU and LSU), then 600 cycles (LSU and
+       MMA, and MMA and SFU).
        Every ALU warp must issue, ALU micro-ops must issue in every block of
        100 cycles, and the ALU issue rate is printed without a target.
      - X5
@@ -1042,15 +1046,25 @@ The block's properties and the proofs that cover them are:
        in program order.
      - ``read_order.step``, ``read_order.eligible`` and ``read_order.reads``
        over the operand path, ``rf_bank`` for one bank
-   * - (2) Each issued micro-op is dispatched exactly once, and each result
-       is written exactly once.
-     - ``collector`` and ``writeback``
+   * - (2) Each issued micro-op is dispatched exactly once, to the port of
+       its unit, and each result is written exactly once. This holds on all
+       five ports.
+     - ``collector``, ``writeback.no_mma``, ``writeback.no_lsu``,
+       ``writeback.no_sfu`` and ``result_queue.order``
    * - (3) No bank is booked twice in a cycle.
-     - ``collector`` for the bank reads and ``writeback`` for the
-       register-file writes and the write-buffer credits
+     - ``collector`` for the bank reads and the three ``writeback`` tasks for
+       the register-file writes and the write-buffer credits
    * - (4) A ready warp issues within ``NUM_WARPS`` issue cycles under
        round-robin.
      - ``scheduler``
+   * - (6) Micro-ops of one of the SFU, LSU and MMA ports hold at most
+       ``UNIT_COLL_CAP`` collectors, and those of all three at most
+       ``VAR_COLL_CAP``.
+     - ``caps``
+   * - (7) A result offered on the SFU, LSU or MMA port is taken at the
+       latest in the third cycle of its offer that begins with a free
+       result-queue entry.
+     - ``result_queue.fair``
    * - (5) The active threads plus the stacked or barrier-held threads always
        equal the warp's live threads.
      - ``div_stack.warp0`` to ``div_stack.warp3`` (stack build) and
@@ -1077,26 +1091,27 @@ in one such run.
      - Run time
    * - ``read_order.step``, ``read_order.eligible`` and ``read_order.reads``
      - (1) Every operand of a tracked register, delivered on the ALU, FMA,
-       SFU or LSU port, equals the latest earlier write of the tracked warp
-       in program order, in every lane written since reset. The warp also
-       issues its micro-ops in the order of their fills.
+       SFU, LSU or MMA port, equals the latest earlier write of the tracked
+       warp in program order, in every lane written since reset. The warp
+       also issues its micro-ops in the order of their fills.
      - micro-op buffers, scheduler, scoreboard, collectors with reuse, bank
        arbiter, both banks with their write buffers, dispatch, writeback
      - induction, in three parts. With p01 the shortest run found that
        shows a wrong operand has 23 cycles (described below).
      - Reset in the first cycle only. Every warp is active from reset with 8
        registers at allocation base of its own number. Fills go to warps 0
-       and 1, with units ALU, FMA, SFU and LSU and registers R0 to R6 and
-       R255. Active mask and policy are free in every cycle. ALU and FMA
+       and 1, with units ALU, FMA, SFU, LSU and MMA and registers R0 to R6
+       and R255. Active mask and policy are free in every cycle. ALU and FMA
        return exactly one result 4 or 6 cycles after each dispatch with a
-       destination. The SFU and LSU each hold up to two dispatches and return
-       each exactly once, in any order, with its header, holding a result
-       until it is taken.
+       destination. The SFU, LSU and MMA each hold up to two dispatches and
+       return each exactly once, in any order, with its header, holding a
+       result until it is taken.
      - The APB registers, the warp table, launch, exit, faults and flushes,
        the divergence unit and control micro-ops, warps 2 and 3, and lanes
        not yet written (their launch value is not checked). Data bits 1 to
        31 of every lane, which no check reads, drop out of the model.
-     - 219 s, 80 s and 87 s
+     - 630 s, 456 s and 328 s with the MMA port and the caps (219 s, 80 s
+       and 87 s before), on a machine with a load average of 25 to 35
    * - ``read_order.trace``
      - Every check of the three parts above, from reset, in cycles 10 to
        12. It adds nothing to the proof and is run by ``make
@@ -1113,10 +1128,12 @@ in one such run.
        fills a write buffer, drains it empty, and writes a fixed-latency
        result while an older variable-latency result is still out.
      - as ``read_order.step``
-     - covered within depth 22
+     - covered within depth 24
      - as ``read_order.step``
-     - Only shows the scenario is reachable, proves nothing about it.
-     - 88 s
+     - Only shows the scenario is reachable, proves nothing about it. With
+       the caps at the proof size one variable-latency micro-op at a time
+       holds a collector, and the trace needs depth 24 where 22 did before.
+     - 230 s
    * - ``rf_bank``
      - (1) for one bank: a read returns the latest earlier write of every
        lane of a tracked row.
@@ -1129,16 +1146,17 @@ in one such run.
      - 74 s
    * - ``collector``
      - (2) and (3): only a held micro-op is dispatched, unchanged since
-       issue, and a collector is busy exactly while it holds one. Every bank
-       read serves a slot that asks for that row.
+       issue and to the port of its unit (the MMA port only for an MMA
+       micro-op), and a collector is busy exactly while it holds one. Every
+       bank read serves a slot that asks for that row.
      - collectors, bank arbiter, dispatch
      - induction
      - Reset in the first cycle only. Issue only into a free collector, with
-       a known unit. Bank data, write releases, flushes, unit readies and
-       writeback signals are free.
-     - Operand values, scoreboard, writeback.
-     - 10 s
-   * - ``writeback``
+       a known unit (the MMA included). Bank data, write releases, flushes,
+       unit readies and writeback signals are free.
+     - Operand values, scoreboard, writeback, the collector caps.
+     - 16 s
+   * - ``writeback.no_mma``, ``writeback.no_lsu`` and ``writeback.no_sfu``
      - (2) and (3): one register-file write per cycle, no writeback slot
        booked twice, every fixed and variable result written exactly once in
        its slot or in queue order with its mask, used plus booked
@@ -1148,20 +1166,59 @@ in one such run.
      - Reset in the first cycle only. Collector age is a strict order of the
        busy collectors, a busy collector holds a known unit, no read on a
        bank whose drain is urgent, variable results held until taken. ALU and
-       FMA return exactly one result at their latency.
-     - Collectors and issue, whose outputs are free inputs here.
-     - 74 s
+       FMA return exactly one result at their latency. Each task holds one of
+       the SFU, LSU and MMA result ports idle, so every pair of them meets.
+     - Collectors and issue, whose outputs are free inputs here. All three
+       result ports active at once: that run passed once in 743 s, and
+       ``result_queue.order`` covers the three together at the queue.
+     - 177 s (``no_mma``), 234 s (``no_sfu``) and 218 s (``no_lsu``), at a
+       load average of about 35, against a limit of 900 s.
    * - ``scheduler``
      - (4) A warp that stays ready issues within ``NUM_WARPS`` issue cycles
        under round-robin, and a ready warp with a free collector never sees
-       an idle issue slot.
+       an idle issue slot. A ready warp is one whose head is also over no
+       collector cap. No SFU, LSU or MMA micro-op issues at its warp's
+       limit, and the scheduler's cap counts stay within the caps.
      - scheduler
      - induction
      - Reset in the first cycle only, round-robin policy throughout, the
-       tracked warp stays ready until it issues.
+       tracked warp stays ready until it issues. A result comes only for a
+       counted micro-op, and a dispatch of a variable-latency unit only
+       while a collector of that unit is counted.
      - Greedy-then-oldest, and the scoreboard and buffers behind the
        eligibility inputs.
-     - 3 s
+     - 11 s
+   * - ``caps``
+     - (6) on the collectors themselves, and the scheduler's counts equal
+       the collectors of each unit.
+     - scheduler, collectors, bank arbiter, dispatch
+     - induction
+     - Reset in the first cycle only. Heads and second entries of known
+       units. Every other scheduler input, bank data, write releases,
+       flushes, unit readies and writeback signals are free.
+     - Operand values, scoreboard, writeback.
+     - 21 s
+   * - ``result_queue.fair``
+     - (7), and no cycle takes more results than the queue has free
+       entries.
+     - writeback
+     - induction
+     - Reset in the first cycle only. A result stays offered until it is
+       taken. Bookings, fixed results, bank room and every header are free,
+       so the queue drains in any pattern.
+     - The rest of the block.
+     - 7 s
+   * - ``result_queue.order``
+     - (2) for variable results with all three result ports active: every
+       result taken with a destination is written once, in queue order
+       (results taken together queued SFU, LSU, MMA), with its mask.
+     - writeback
+     - bounded, depth 8, which takes results on all three ports in one
+       cycle and drains a full queue
+     - As ``result_queue.fair``, with no booked fixed-latency write.
+     - Fixed-latency writes, which the ``writeback`` tasks cover. At depth 11
+       the run did not finish within the 240 s limit.
+     - 43 s
    * - ``div_stack.warp0`` to ``div_stack.warp3``
      - (5) In the stack build the active threads, together with the stacked
        threads ANDed with the live mask, equal the live threads.
@@ -1677,3 +1734,97 @@ the monitor and counted one cycle later.
   ``c_err_count_saturated``: backpressure on the result port, an empty mask,
   a completion without a destination, and more errors than the narrow
   ``ERR_COUNT`` can hold.
+
+Attached build
+--------------
+
+The attached build of ``tb_top`` (define ``CWS_TB_ATTACHED``) puts the real
+load-store unit on the issue stage's LSU port and the real
+matrix-multiply-accumulate unit on its MMA port, in both divergence builds.
+Everything else in the testbench stays as in the builds above, so the SIMT
+model checks every dispatch and every register value, and the port models
+of both units are subclasses that offer the units' readies and results on
+the ports in place of their own. The proofs' checkers of both units
+(``formal/cws_lsu_sva.f``, ``formal/cws_lsu_split_sva.f`` and
+``formal/cws_mma_sva.f``) are bound into the units, as in their standalone
+builds. Neither unit's APB4 slave is driven.
+
+The LSU side works as the load-store unit's verification plan describes.
+The issue stage's testbench addresses whole words with two LSU opcodes of
+its own, so a thin adapter turns word address ``a`` into byte address
+``4a`` and the two opcodes into LD.32 and ST.32, and the memory-side model
+behind the unit starts from the issue stage's memory image. The port
+model's ready settings gate the issue stage's valid toward the unit and the
+unit's ready toward the issue stage in the same cycle.
+
+The MMA unit takes the issue stage's dispatch header and operands as they
+are, because the two ports have the same types. The port model gates the
+request in the same way as for the LSU. The unit returns its results in
+acceptance order, and each one is checked when it leaves the unit: its
+header against the oldest micro-op accepted, every lane of its row against
+the reference arithmetic applied to the rows the unit received, and the
+error event against the reference cause. An error event must come exactly
+with the result of a micro-op whose opcode is invalid, so a test that sends
+only valid opcodes fails on any error event. A result whose micro-op has
+reached its ready cycle passes straight to the issue stage, and the issue
+stage's result ready goes back to the unit. A result that the port model's
+latency or hold settings keep back is taken from the unit at once and
+offered to the issue stage when it is due, in any order among the results
+taken this way. The unit itself holds at most six micro-ops, so this is how
+a test keeps more MMA micro-ops of a warp outstanding than the unit holds.
+
+``dv/attach/tests_stack.txt`` and ``dv/attach/tests_barrier.txt`` list the
+tests of the two builds: the issue stage's tests that use the LSU port, the
+MMA tests, ``random`` (whose warps launched with every lane get MMA
+micro-ops) and two rate tests. Tests that hold one warp's LSU results, or
+keep more LSU micro-ops outstanding than the unit's table holds, are left
+out, because the load-store unit cannot be made to do either. A known issue
+of the attached build is listed as ``attached/NAME``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 52 24
+
+   * - Test
+     - What it measures
+     - Target
+   * - ``perf_mma_pairs``
+     - 16 warps of independent MMA pairs over 20,000 cycles, MMA micro-ops
+       taken by the unit per cycle. The first micro-op of each pair keeps A
+       and B with its reuse bits for the second, which then reads only its
+       C if it issues at or after the first's dispatch cycle.
+     - at least 0.45
+   * - ``perf_mma_alu_mix``
+     - 16 warps, each repeating one MMA pair and two independent
+       two-source ALU micro-ops, over 20,000 cycles, micro-ops issued per
+       cycle
+     - at least 0.85
+
+Register ``r`` of warp ``w`` sits in bank ``(r + w) mod 4``, so both kernels
+place their registers by ``r mod 4``. In ``perf_mma_pairs`` A, B and the
+two C slices are R4 to R7, one in each bank, and the D slices rotate over
+R8 to R31. In ``perf_mma_alu_mix`` each group of four micro-ops reads two
+rows from every bank (the pair's R4 to R7 and the ALU micro-ops' R8 to R11)
+and writes one row into every bank.
+
+Both rate tests were run in both attached builds under Verilator, built
+and run as ``make test`` does it. ``perf_mma_pairs`` measured 0.497 MMA
+micro-ops a cycle in the stack build and 0.498 in the barrier build, close
+to the unit's one micro-op every two cycles. Its window in the stack build
+read 30,299 register rows for 9,948 MMA micro-ops, so under
+greedy-then-oldest most pairs issued back to back, the second micro-op
+took another collector, and a pair read six rows. The banks still did not
+limit the rate. ``perf_mma_alu_mix`` measured 0.995
+micro-ops a cycle in both builds, 0.488 of them MMA micro-ops. In the same
+builds every other test of both lists passed, except
+``mma_pair_reuse``, whose free-running phase then expected a fixed count of
+register reads. That phase was rewritten to take its count from the issue
+and dispatch cycles it sees, and it then passed under the simulator. Under
+the simulator both lists passed, except the rate tests, which were not run
+there, and two runs that raise assertions on four-state values.
+``lsu_order_bank_conflict`` fires ``cws_rf_bank_sva`` (a read that does not
+return the latest write) 1,280 times, in the builds without the units too
+and on the tree before the MMA port, while the test itself passes.
+``mma_outstanding_limit`` reads registers that its program never wrote,
+whose X lanes make the MMA unit's assertion ``a_saturated_range`` fire.
+``make test`` runs no attached test under the simulator.
