@@ -1081,7 +1081,7 @@ of a write-only register returns 0 without error.
      - ``ID``
      - RO
      - [31:8] block code 0x435753 (``CWS`` in ASCII), [7:4] major release,
-       [3:0] minor release. Release 1.0 reads 0x43575310.
+       [3:0] minor release. Release 1.1 reads 0x43575311.
    * - 0x004
      - ``CONFIG``
      - RO

@@ -333,7 +333,7 @@ package cws_pkg;
   // ID register: block code, then the major and minor release
   localparam logic [23:0] BLOCK_CODE = 24'h43_5753;
   localparam logic [3:0] RELEASE_MAJOR = 4'd1;
-  localparam logic [3:0] RELEASE_MINOR = 4'd0;
+  localparam logic [3:0] RELEASE_MINOR = 4'd1;
   localparam logic [APB_DATA_W-1:0] BLOCK_ID = {BLOCK_CODE, RELEASE_MAJOR, RELEASE_MINOR};
 
 endpackage

@@ -26,7 +26,7 @@
 #define CWS_STALL_COUNT_OFFSET(k) (0x050u + 4u * (uint32_t)(k))
 #define CWS_STALL_COUNT_NUM       6u
 
-/* ID: block code and release, 0x43575310 for release 1.0 */
+/* ID: block code and release, 0x43575311 for release 1.1 */
 #define CWS_ID_CODE_SHIFT  8u
 #define CWS_ID_CODE_MASK   (0xFFFFFFu << CWS_ID_CODE_SHIFT)
 #define CWS_ID_MAJOR_SHIFT 4u
@@ -35,8 +35,8 @@
 #define CWS_ID_MINOR_MASK  (0xFu << CWS_ID_MINOR_SHIFT)
 #define CWS_ID_CODE        0x435753u
 #define CWS_ID_MAJOR       1u
-#define CWS_ID_MINOR       0u
-#define CWS_ID_VALUE       0x43575310u
+#define CWS_ID_MINOR       1u
+#define CWS_ID_VALUE       0x43575311u
 
 /* ID of the companion units, same fields, release 1.1 */
 #define CWS_LSU_ID_VALUE   0x43574C11u

@@ -5,9 +5,9 @@ package cws_tb_pkg;
   import cws_ref_model_pkg::*;
   import cws_mma_ref_pkg::mma_ref_compute;
 
-  // ID register of release 1.0, as the interface specification gives it.
+  // ID register of release 1.1, as the interface specification gives it.
   // The reset test compares against this value, not the RTL's constant.
-  localparam logic [31:0] SPEC_BLOCK_ID = 32'h4357_5310;
+  localparam logic [31:0] SPEC_BLOCK_ID = 32'h4357_5311;
 
   // MMA micro-ops of one whole MMA, one a slice of D
   localparam int MMA_SLICE_COUNT = NUM_LANES / 16;
