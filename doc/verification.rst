@@ -996,6 +996,21 @@ BSSYs issued 1 cycle after the partner's releasing BSYNC, and
 ``barrier_cross_cta_arrival`` had the two last BARs of a round in
 consecutive cycles in 5 to 8 of the 24 rounds.
 
+The MMA port, the collector caps and the result queue's rotating priority
+came with the tests ``mma_pair_reuse``, ``mma_chain``,
+``mma_partial_mask``, ``mma_no_dst``, ``mma_x1_disabled_source``,
+``mma_outstanding_limit``, ``var_ports_stalled_caps`` and
+``mma_result_queue_fairness``, and with MMA micro-ops in the random tests.
+Both lists then ran under Verilator at their seeds in one ``make test``
+with the pipelined barrier unit, and every test passed. The ALU and FMA
+issue rates were 1.000 and 0.989 in the stack build and 1.000 and 0.983 in
+the barrier build, the mixed rate 0.909 and 0.908, and the divergent-code
+rate 0.990 and 0.993. The FMA rate fell from 0.995 because each warp of
+``perf_fma`` stores its 24 registers at its end, and those stores reach the
+LSU cap while the warps finish. In ``var_ports_stalled_caps`` the ALU warps
+issued at about 0.63 micro-ops per cycle while the SFU and LSU held their
+readies low, a figure the specification does not bound.
+
 The tests ``stall_pipeline_exact``, ``two_faults_one_cycle`` and
 ``sfu_lsu_outstanding_limit`` and the unit testbench ``tb_apb_regs`` cover a
 deterministic cause 5 phase, two faults raised in one cycle, the outstanding
@@ -1232,14 +1247,18 @@ in one such run.
      - (5) In the barrier build the active, ready, parked and CTA-waiting
        threads of every warp are disjoint and together equal its live
        threads, at every cycle.
-     - divergence unit of the barrier build, its election and both RAMs
+     - divergence unit of the barrier build with its release stage and
+       election, the pcs and barrier masks in flops
      - induction
-     - Reset in the first cycle only. A request is held while not ready, one
-       request at a time and none for a warp in flight, the request mask is
-       the warp's active mask, no launch and no issue pulse for a warp
-       whose request is in flight.
-     - Which threads move, the masks read from the barrier RAM, the answers.
-     - 7 to 24 s
+     - Reset in the first cycle only. A request is held while not ready.
+       Requests of different warps may be in flight together, never two of
+       one warp. The request mask is the warp's active mask, and there is
+       no launch and no issue pulse for a warp whose request is in flight.
+       The same tasks also prove the answer latency (at most 6 cycles), the
+       longest run of ready low (4 cycles) and the answer of a quick request
+       in the next cycle.
+     - Which threads move, the masks read, the answers.
+     - 15 to 45 s
    * - ``div_barrier.yield``
      - The slot count equals the warp's issue pulses since its group was
        elected (saturating at 64), and a non-divergent BRA or a BSSY

@@ -5,15 +5,26 @@ GPU, written in SystemVerilog. It holds 16 warps of 32 threads, a 64 KB
 register file in four single-port banks with write buffers, eight operand
 collectors and per-warp scoreboards, and it handles SIMT divergence. It issues
 one warp micro-op per cycle and dispatches it with 32 lanes of operands to the
-ALU, FMA, SFU and LSU ports. The target is 400 MHz on ASAP7. The front end,
+ALU, FMA, SFU, LSU and MMA ports. The target is 400 MHz on ASAP7. The front end,
 the execution units and memory sit outside the block.
 
-The last release of the issue stage is 1.0, and its ID register reads
-`0x43575310`. The release holds both divergence builds, each with every
-feature below, the proofs, the tests and the layout at the layout size. Its
-synthesis, layout, equivalence and gate-level figures below were measured on
-the released RTL and constraints. The release misses one of its targets,
-the 10% setup margin of full-size synthesis (see Known issues).
+The repository is at release 1.1. The issue stage's ID register reads
+`0x43575311`, the load-store unit's `0x43574C11` and the
+matrix-multiply-accumulate unit's `0x43574D11`. Release 1.1 holds:
+
+- the issue stage in both divergence builds, now with a fifth execution port
+  for the MMA unit, collector caps for the variable-latency ports, a register
+  read counter, and in the barrier build a divergence unit that overlaps the
+  regroups of different warps;
+- the load-store unit, unchanged since its first release but for its ID;
+- the matrix-multiply-accumulate unit, new in this release;
+- for each block its proofs, tests, mutants, coverage, and synthesis,
+  layout, equivalence and gate-level figures, all listed below with the
+  make target that measured them.
+
+The release misses some of its targets, among them the 10% setup margin of
+full-size synthesis for the issue stage and the load-store unit (see Known
+issues).
 
 ```
    front end <-------------------------------------+ events
@@ -39,9 +50,9 @@ the 10% setup margin of full-size synthesis (see Known issues).
           |           +------+-------+
    +------+-------+          |
    | writeback    |          v
-   +------^-------+    ALU   FMA   SFU   LSU
-          |             |     |     |     |
-          +-------------+-----+-----+-----+ results
+   +------^-------+    ALU   FMA   SFU   LSU   MMA
+          |             |     |     |     |     |
+          +-------------+-----+-----+-----+-----+ results
 ```
 
 The repository also holds the first companion block, the load-store unit
@@ -52,8 +63,7 @@ one result per micro-op on the issue stage's LSU result port. It builds and
 runs alone from `rtl/cws_lsu.f`.
 
 The second companion block is the matrix-multiply-accumulate unit
-`cws_mma`, built for a fifth execution port of the issue stage that is not
-yet in this tree. Each micro-op brings an A fragment, a B fragment and an
+`cws_mma`, which takes the issue stage's fifth execution port. Each micro-op brings an A fragment, a B fragment and an
 accumulator slice C as three register rows, and the unit returns the slice
 D of D = A x B + C, with 8-bit products and 32-bit sums that wrap or
 saturate. A dot-product array half as wide as the row runs each micro-op in
@@ -130,11 +140,12 @@ stalls. It builds and runs alone from `rtl/cws_mma.f`.
 | Scoreboard of eight entries per warp for RAW, WAW and pending reads | Working |
 | Four register-file banks of 128 rows of 1,024 bits with four-entry write buffers | Working |
 | Eight operand collectors with a bank arbiter, oldest-ready dispatch and operand reuse | Working |
-| Writeback with booked slots for ALU and FMA and a queue for SFU and LSU | Working |
+| Writeback with booked slots for ALU and FMA and a queue for SFU, LSU and MMA results with a rotating priority | Working |
 | Stack build: 8-deep reconvergence stack per warp, precise faults | Working |
 | Barrier build: 16 convergence barriers per warp, a pc per thread, one thread group at a time, rotation after 64 issue slots | Working |
-| APB4 registers for policy, launch, fault status and stall counters | Working |
-| SFU and LSU outstanding limit of 63 micro-ops per warp, held at issue | Working |
+| Barrier build: regroups of different warps overlap in a four-stage pipeline, one request a cycle | Working |
+| APB4 registers for policy, launch, fault status, stall counters and register reads | Working |
+| SFU, LSU and MMA outstanding limit of 63 micro-ops per warp each, held at issue | Working |
 | Load-store unit: accept path with PMT allocation, per-lane address add and checks (`cws_lsu_agu`) | Working |
 | Load-store unit: global split, one line access per cycle (`cws_lsu_coalesce`) | Working |
 | Load-store unit: shared memory, per-bank word pick with broadcast, conflict replay, sub-word read-modify-write (`cws_lsu_shared`) | Working |
@@ -147,7 +158,8 @@ stalls. It builds and runs alone from `rtl/cws_mma.f`.
 | MMA unit: dot-product lanes with exact 9 x 9 products, add of C, wrap or saturate (`cws_mma_dot`) | Working |
 | MMA unit: join of the two halves, four-entry result FIFO, result port and error event (`cws_mma_result`) | Working |
 | MMA unit: APB4 registers for errors and counters (`cws_mma_apb_regs`) | Working |
-| MMA port on the issue stage, and collector caps for the variable-latency ports | Not built in this tree |
+| MMA port on the issue stage: whole register rows, disabled sources as zeros | Working |
+| Collector caps: at most 4 collectors for one of SFU, LSU and MMA, 6 for the three together, held at issue | Working |
 
 "Working" means that the feature is exercised by the unit and top-level
 tests of `make test`, which pass except for the tests listed in
