@@ -449,10 +449,27 @@ prove.
   time. In `perf_divergent` warps 14 and 15 of the stack build issued
   nothing in the 20,000 measured cycles, and warp 15 of the barrier build
   issued 13 micro-ops. Loose round-robin bounds the wait.
-- Micro-ops for an SFU or LSU that keeps its ready low still wait in
-  collectors and can fill all eight, as the specification allows. The
-  outstanding limit holds a warp at issue only once 63 of its micro-ops of
-  that unit are in the block.
+- While the SFU and LSU keep their readies low, their micro-ops hold six
+  collectors, as the caps allow, and ALU work issues at about 0.63 micro-ops
+  per cycle on the two left (`var_ports_stalled_caps`, no target in the
+  specification). The caps also lower `perf_fma` from 0.995 to 0.989
+  (stack) and 0.983 (barrier), because each warp's closing stores reach the
+  LSU cap.
+- In `perf_mma_pairs` the second micro-op of a pair often issues before the
+  first has been dispatched, so it takes a collector of its own and reads
+  A and B again: the run reads about six rows a pair, not four. The rate
+  target is met anyway. `mma_pair_reuse` checks the four reads of a pair
+  whose second micro-op finds the first's collector.
+- The writeback proof with all three variable-latency result ports active
+  ran for 743 s, so it runs as three tasks that each hold one of them idle,
+  and `result_queue.order` checks the three together at the queue, bounded
+  at depth 8.
+- Under the four-state simulator, `cws_rf_bank`'s assertions fire in
+  `lsu_order_bank_conflict` and `cta_barrier_diverged`, and the MMA unit's
+  `a_saturated_range` fires in the attached build's `mma_outstanding_limit`,
+  which reads registers its program never wrote. Both tests pass under
+  Verilator, which runs them in `make test`. The cause in the register-file
+  bank was not pinned down.
 - Load-store unit: its counters `HITS`, `MISSES`, `MERGES`, `MSHR_FULL` and
   `MEM_STALL` depend on timing, so the tests check only the relations between
   them. The merge counts of the cover points come from the `MERGES` register.
