@@ -280,14 +280,17 @@ the barrier build.
 | Result | Target | Measured | Measured by |
 |---|---|---|---|
 | Sustained issue rate, independent two-source ALU work, 16 warps, 20,000 cycles | at least 0.92 per cycle | 1.000 and 1.000 | `make test` (`perf_alu`) |
-| Sustained issue rate, all-FMA work, 16 warps, 20,000 cycles | at least 0.80 per cycle | 0.995 and 0.993 | `make test` (`perf_fma`) |
+| Sustained issue rate, all-FMA work, 16 warps, 20,000 cycles | at least 0.80 per cycle | 0.989 and 0.983 | `make test` (`perf_fma`) |
 | Issue to dispatch with no conflict | 3 cycles | 3 cycles for every one of 1,816 dispatches, in both builds | `make test` (`perf_latency`) |
 | Per-warp issue counts and active masks on divergent kernels against the model | exact match | exact in every test of both builds | `make test` |
-| Issue rate, mixed ALU and FMA work | none | 0.898 and 0.938 | `make test` (`perf_mixed_alu_fma`) |
+| Issue rate, mixed ALU and FMA work | none | 0.909 and 0.908 | `make test` (`perf_mixed_alu_fma`) |
 | Issue rate, divergent code (a short if/else every few micro-ops, a loop with varying trip counts), 16 warps, 20,000 cycles | at least 0.90 in the barrier build | 0.990 and 0.993 | `make test` (`perf_divergent`) |
-| Barrier build, same kernel: cycles in which the divergence unit's ready is low (an answer held), and in which a control micro-op waits for it | none | 3.7% and 1.6% | `make test` (`perf_divergent`) |
+| Barrier build, same kernel: cycles in which the divergence unit's ready is low (an answer held), and in which a control micro-op waits for it | none | 3.7% and 1.6% (76.4% and 76.1% with the unit of release 1.0) | `make test` (`perf_divergent`) |
+| Attached build, real MMA unit: MMA micro-ops per cycle on independent MMA pairs with reuse, 16 warps, 20,000 cycles | at least 0.45 | 0.497 and 0.498 | `make test` (`perf_mma_pairs`) |
+| Attached build: micro-ops per cycle in total on one MMA pair for every two independent two-source ALU micro-ops, 16 warps, 20,000 cycles | at least 0.85 | 0.995 and 0.995 | `make test` (`perf_mma_alu_mix`) |
+| ALU issue rate while the SFU and LSU keep their readies low, with both caps reached | none | 0.631 and 0.631 | `make test` (`var_ports_stalled_caps`) |
 | Line and branch coverage of the RTL, per build | 90% each | stack 99.6% of lines and 99.7% of branches, barrier 100.0% of both | `make coverage` |
-| Formal proofs, issue stage and load-store unit at the proof size, MMA unit at 16 lanes | all pass | 38 of 38: 16 issue-stage proofs (13 by induction, 2 bounded, 1 cover), 12 load-store unit proofs (4 by induction, 3 bounded, 5 covers) and 10 MMA unit proofs (4 by induction, 2 bounded, 4 covers) | `make formal` |
+| Formal proofs, issue stage and load-store unit at the proof size, MMA unit at 16 lanes | all pass | 43 of 43: 21 issue-stage proofs (15 by induction, 5 bounded, 1 cover), 12 load-store unit proofs (4 by induction, 3 bounded, 5 covers) and 10 MMA unit proofs (4 by induction, 2 bounded, 4 covers) | `make formal` |
 | Read-order proof against its two planted bugs, and the load-store unit's MSHR and fill proofs against theirs | each bug fails its proof | all four caught: p01 and p02 fail `read_order.trace` (395 s and 876 s on a loaded machine), p03 and p04 fail `lsu_mshr.trace` and `lsu_fill.trace` | `make proof-strength` |
 | Mutants, of 70 (36 in the issue stage, 26 in the load-store unit, 8 in the MMA unit) | each caught or proved equivalent, at most two waived | 69 caught, m73 waived (see Known issues), in the runs of each row's test | `make mutants` |
 | Full-size synthesis, worst setup slack at 400 MHz, slow corner | at least 250 ps (10% of the period) | stack +92.9 ps with 425,232 cells, barrier +51.0 ps with 446,239 cells (missed, see Known issues) | `make synth` |
