@@ -289,7 +289,7 @@ the barrier build.
 | Attached build, real MMA unit: MMA micro-ops per cycle on independent MMA pairs with reuse, 16 warps, 20,000 cycles | at least 0.45 | 0.497 and 0.498 | `make test` (`perf_mma_pairs`) |
 | Attached build: micro-ops per cycle in total on one MMA pair for every two independent two-source ALU micro-ops, 16 warps, 20,000 cycles | at least 0.85 | 0.995 and 0.995 | `make test` (`perf_mma_alu_mix`) |
 | ALU issue rate while the SFU and LSU keep their readies low, with both caps reached | none | 0.631 and 0.631 | `make test` (`var_ports_stalled_caps`) |
-| Line and branch coverage of the RTL, per build | 90% each | stack 99.6% of lines and 99.7% of branches, barrier 100.0% of both | `make coverage` |
+| Line and branch coverage of the RTL, per build, and the test plan's cover points | 90% each, every cover point hit | stack 99.6% of 1,478 lines and 99.7% of 367 branches, barrier 100.0% of 1,586 lines and 400 branches, and all 73 and 78 cover points hit | `make coverage` |
 | Formal proofs, issue stage and load-store unit at the proof size, MMA unit at 16 lanes | all pass | 43 of 43: 21 issue-stage proofs (15 by induction, 5 bounded, 1 cover), 12 load-store unit proofs (4 by induction, 3 bounded, 5 covers) and 10 MMA unit proofs (4 by induction, 2 bounded, 4 covers) | `make formal` |
 | Read-order proof against its two planted bugs, and the load-store unit's MSHR and fill proofs against theirs | each bug fails its proof | all four caught: p01 and p02 fail `read_order.trace` (395 s and 876 s on a loaded machine), p03 and p04 fail `lsu_mshr.trace` and `lsu_fill.trace` | `make proof-strength` |
 | Mutants, of 70 (36 in the issue stage, 26 in the load-store unit, 8 in the MMA unit) | each caught or proved equivalent, at most two waived | 69 caught, m73 waived (see Known issues), in the runs of each row's test | `make mutants` |
@@ -318,7 +318,7 @@ measured on the present RTL and constraints.
 | Global access touching `n` lines, shared access with a `k`-way conflict | `n` or `k` cycles in the split | `n` and `k` cycles for every `n` and `k` tried (2 to 32) | `make test` (`lsu_perf_split_lines`, `lsu_perf_split_conflicts`) |
 | Load hit, accept to result valid | at most 7 cycles | 7 cycles | `make test` (`lsu_perf_hit_latency`) |
 | Misses outstanding | 16 lines, merges of up to 4 micro-ops per line | 16 lines with 4 micro-ops on each | `make test` (`lsu_perf_misses_outstanding`) |
-| Line and branch coverage of the unit's RTL | 90% each | 100.0% of 709 lines and 234 branches, and all 74 cover points hit | `make coverage` |
+| Line and branch coverage of the unit's RTL | 90% each | 100.0% of 709 lines and 234 branches, and all 75 cover points hit | `make coverage` |
 | Full-size synthesis, worst setup slack at 400 MHz, slow corner | at least 250 ps (10% of the period) | +109.7 ps with 385,971 cells, netlist built for 2,150 ps (missed, see Known issues) | `make synth BLOCK=lsu` |
 | Layout at 16 lanes and 16 shared banks: routed nets, router DRC | all routed, 0 violations | 245,960 of 245,960 routed, 0 violations | `make pnr BLOCK=lsu` |
 | Layout setup slack, WC and BC | 0 or more | +459.3 ps and +951.2 ps | `make pnr BLOCK=lsu` |
@@ -342,7 +342,7 @@ and constraints.
 |---|---|---|---|
 | Back-to-back micro-ops, result port always ready, 20,000 cycles | one micro-op every two cycles, array busy every cycle | 10,001 accepted in 20,003 cycles, array busy in 20,001 of 20,001 cycles | `make test` (`mma_perf_rate`) |
 | Accept to result valid | at most 6 cycles from an idle array, 7 in a stream | 6 and 7 at both sizes, over 440 micro-ops each | `make test` (`mma_perf_latency`) |
-| Line and branch coverage of the unit's RTL | 90% each | 100.0% of 213 lines and 63 branches, and all 30 cover points hit | `make coverage` |
+| Line and branch coverage of the unit's RTL | 90% each | 100.0% of 239 lines and 70 branches, and all 30 cover points hit | `make coverage` |
 | Formal proofs at 16 lanes | all pass | 10 of 10: order, credits, stall and passes by induction, two bounded trace tasks, four covers | `make formal` |
 | Planted bugs p05 and p06 | each fails its proof | both caught, in `mma_credits.trace` and `mma_passes.trace` | `make proof-strength` |
 | Full-size synthesis, worst setup slack at 400 MHz, slow corner | at least 250 ps (10% of the period) | +318.0 ps with 104,030 cells, netlist built for 2,150 ps, worst path from a counter's pending charge through its add to `o_prdata[30]` | `make synth BLOCK=mma` |
