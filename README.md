@@ -292,7 +292,7 @@ the barrier build.
 | Line and branch coverage of the RTL, per build, and the test plan's cover points | 90% each, every cover point hit | stack 99.6% of 1,478 lines and 99.7% of 367 branches, barrier 100.0% of 1,586 lines and 400 branches, and all 73 and 78 cover points hit | `make coverage` |
 | Formal proofs, issue stage and load-store unit at the proof size, MMA unit at 16 lanes | all pass | 43 of 43: 21 issue-stage proofs (15 by induction, 5 bounded, 1 cover), 12 load-store unit proofs (4 by induction, 3 bounded, 5 covers) and 10 MMA unit proofs (4 by induction, 2 bounded, 4 covers) | `make formal` |
 | Read-order proof against its two planted bugs, and the load-store unit's MSHR and fill proofs against theirs | each bug fails its proof | all four caught: p01 and p02 fail `read_order.trace` (395 s and 876 s on a loaded machine), p03 and p04 fail `lsu_mshr.trace` and `lsu_fill.trace` | `make proof-strength` |
-| Mutants, of 70 (36 in the issue stage, 26 in the load-store unit, 8 in the MMA unit) | each caught or proved equivalent, at most two waived | 69 caught, m73 waived (see Known issues), in the runs of each row's test | `make mutants` |
+| Mutants, of 87 (53 in the issue stage, 26 in the load-store unit, 8 in the MMA unit) | each caught or proved equivalent, at most two waived | 86 caught, m73 waived (see Known issues), in the runs of each row's test | `make mutants` |
 | Full-size synthesis, worst setup slack at 400 MHz, slow corner | at least 250 ps (10% of the period) | stack +92.9 ps with 425,232 cells, barrier +51.0 ps with 446,239 cells (missed, see Known issues) | `make synth` |
 | Layout at 8 warps and 16 lanes, whole block: routed nets, router DRC | all routed, 0 violations | stack 297,919 of 297,919 routed, barrier 325,007 of 325,007 routed, 0 violations in both | `make pnr` |
 | Layout setup slack, slow (WC) and fast (BC) corners | 0 or more | stack +468.4 ps and +955.9 ps, barrier +248.3 ps and +984.4 ps | `make pnr` |
