@@ -501,12 +501,12 @@ prove.
 - The MMA unit's mutant m73 survives and is waived in
   `mutants/waivers.txt`. The waiver rests on an argument from the
   sequencer's pass order, not on an equivalence run.
-- `make ci` took 28 minutes (1,701 s) on an eight-core machine, the tests
-  21 minutes of it, against an aim of about half an hour, before the
-  attached build took the MMA unit and before the models were compiled
-  file by file. On two cores (`taskset -c 0,1`) that tree built the stack,
-  barrier and two attached top-level testbenches in 714 s, 805 s, 824 s and
-  917 s with joined files, and its whole list was still running when these
-  figures were taken. `make ci` has not been timed since, on either
-  machine, so the aims of about 30 minutes on eight cores and under 100
-  minutes on two are not yet shown to hold.
+- CI time. Both runs below were made on this release's tree before the
+  issue stage's ID register and the README were finished. On two cores
+  (`taskset -c 0,1`, the other six busy with another run) `.ci/run` passed in 79 minutes (4,736 s: lint 94 s, elab 5 s, test
+  3,631 s, formal 640 s, mutants 351 s, coverage 8 s), under the aim of
+  100 minutes. On the eight-core machine it has been timed only on six
+  cores (`taskset -c 2-7`), with one model built at a time
+  (`BUILD_MEMORY_GB=20`) and a layout running beside it for its first half
+  hour: 49 minutes (2,923 s, the test target 2,391 s of it). So the aim of
+  about 30 minutes on eight idle cores is not shown by a measurement.
