@@ -508,5 +508,10 @@ prove.
   100 minutes. On the eight-core machine it has been timed only on six
   cores (`taskset -c 2-7`), with one model built at a time
   (`BUILD_MEMORY_GB=20`) and a layout running beside it for its first half
-  hour: 49 minutes (2,923 s, the test target 2,391 s of it). So the aim of
-  about 30 minutes on eight idle cores is not shown by a measurement.
+  hour: 49 minutes (2,923 s, the test target 2,391 s of it). A last run
+  of `.ci/run` on the finished tree and eight idle cores passed lint, elab
+  and test in 1,139 s (the test target 1,037 s). Its formal, mutant and
+  coverage targets had not ended when this was written. With the 206 s,
+  209 s and 8 s that they took in the six-core run, the whole comes to about
+  26 minutes, within the aim of about 30, but no complete eight-core run
+  has been timed.
