@@ -318,6 +318,32 @@ are always left for the rest. At its full rate of one micro-op every two
 cycles, held three to four cycles each, the MMA needs about two collectors,
 so the cap of four leaves it room.
 
+Bank arbitration
+~~~~~~~~~~~~~~~~
+
+Each bank grants its read to the oldest collector that requests it. The
+collectors register their requests, worked out from the next slot state,
+and keep the age order as one bit for each pair of collectors. If the
+arbiter compared requests and ages in the RA cycle, the compare, the
+row multiplexer, the write-buffer lookup and the RAM address multiplexer
+would all sit in series in front of the macros' address pins, and the
+16 macros of a bank load each address bit heavily. So the arbiter does the
+compare a cycle early. For every bank and collector it keeps a registered
+bit that says whether an older collector requests that bank in the
+present cycle, and a grant is the collector's request without that bit.
+
+The bit for the next cycle comes from the requests that the collectors
+keep after this cycle's grants and from the age order after this cycle's
+issue. A collector written at issue becomes younger than every other one,
+so it blocks no other collector, and every other collector that still
+requests a bank blocks it there. A collector that was free before the
+issue has no pending slot and requests nothing, so its stale age bits
+play no part. The issue choice enters each bit as its last select only,
+which keeps the issue pick's path to the request registers as long as
+it was. The bits reset to zero with the requests. An assertion checks in
+every cycle that they equal the compare of the registered requests and
+ages, and the collector proof carries that equality.
+
 Reuse
 ~~~~~
 
@@ -438,6 +464,22 @@ counts as exited once it has drained, and the barrier is checked again then.
 Each warp has one pending-event register, because a warp waits for at most
 one event at a time. The registers drain round-robin at one event per cycle,
 so a barrier release of 16 warps in the same cycle as a fault loses nothing.
+
+APB registers
+-------------
+
+The register block completes every transfer in its access phase with no
+wait state. It decodes the address in the setup phase into a registered
+select of one register, with the alignment, mapping, read-only and strobe
+checks, and the access phase uses only that select with the write flag
+and the data. The protocol keeps the address, direction and strobes
+stable from the setup phase through the access phase, so no path runs
+from those pins to a register or to the read data in the access phase.
+The select registers load in every setup phase, in reset as well, so a
+transfer whose setup phase falls in the last reset cycle still completes,
+as the MMA unit's register block does. Reset otherwise
+loads the error select. The read data, the error and every write enable
+are gated by the access phase, which needs the block out of reset.
 
 Divergence, stack build
 -----------------------
