@@ -321,28 +321,37 @@ so the cap of four leaves it room.
 Bank arbitration
 ~~~~~~~~~~~~~~~~
 
-Each bank grants its read to the oldest collector that requests it. The
-collectors register their requests, worked out from the next slot state,
-and keep the age order as one bit for each pair of collectors. If the
-arbiter compared requests and ages in the RA cycle, the compare, the
-row multiplexer, the write-buffer lookup and the RAM address multiplexer
-would all sit in series in front of the macros' address pins, and the
-16 macros of a bank load each address bit heavily. So the arbiter does the
-compare a cycle early. For every bank and collector it keeps a registered
-bit that says whether an older collector requests that bank in the
-present cycle, and a grant is the collector's request without that bit.
+Each bank grants its read to the oldest collector that requests it, unless
+its drain is urgent. The collectors register their requests, worked out
+from the next slot state, and keep the age order as one bit for each pair
+of collectors. If the arbiter compared requests and ages in the RA cycle,
+the compare, the row multiplexer, the write-buffer lookup and the RAM
+address multiplexer would all sit in series in front of the macros'
+address pins, and the 16 macros of a bank load each address bit heavily.
+So the arbiter does the compare a cycle early. For every bank and
+collector it keeps a registered bit that says whether an older collector
+requests that bank in the present cycle. A grant is the collector's
+request without that bit, in a bank whose drain is not urgent.
 
 The bit for the next cycle comes from the requests that the collectors
-keep after this cycle's grants and from the age order after this cycle's
-issue. A collector written at issue becomes younger than every other one,
-so it blocks no other collector, and every other collector that still
-requests a bank blocks it there. A collector that was free before the
-issue has no pending slot and requests nothing, so its stale age bits
-play no part. The issue choice enters each bit as its last select only,
-which keeps the issue pick's path to the request registers as long as
-it was. The bits reset to zero with the requests. An assertion checks in
-every cycle that they equal the compare of the registered requests and
-ages, and the collector proof carries that equality.
+keep after this cycle's grants, and from the age order after this cycle's
+issue. A request refused because the drain is urgent is kept, so it keeps
+blocking the younger ones. A collector written at issue becomes younger
+than every other one, so it blocks no other collector, and every other
+collector that still requests a bank blocks it there. A collector that
+was free before the issue has no pending slot and requests nothing, so its
+stale age bits play no part. The issue choice enters each bit as its last
+select only, which keeps the issue pick's path to the request registers
+as long as it was. The bits reset to zero with the requests. Out of reset
+an assertion checks in every cycle that they equal the compare of the
+registered requests and ages, and the collector proof carries that
+equality by induction.
+
+The collectors take the grant of each bank as one bit per collector, and a
+slot arrives when its collector holds the bank's grant and the slot's row
+is the row that its collector requested on that bank. So the granted row
+drives only the bank, and the compare against it that every slot used to
+make is gone from the row's load.
 
 Reuse
 ~~~~~
@@ -469,17 +478,24 @@ APB registers
 -------------
 
 The register block completes every transfer in its access phase with no
-wait state. It decodes the address in the setup phase into a registered
-select of one register, with the alignment, mapping, read-only and strobe
-checks, and the access phase uses only that select with the write flag
-and the data. The protocol keeps the address, direction and strobes
-stable from the setup phase through the access phase, so no path runs
-from those pins to a register or to the read data in the access phase.
-The select registers load in every setup phase, in reset as well, so a
-transfer whose setup phase falls in the last reset cycle still completes,
-as the MMA unit's register block does. Reset otherwise
-loads the error select. The read data, the error and every write enable
-are gated by the access phase, which needs the block out of reset.
+wait state. It decodes the address into a registered select of one
+register, with the alignment, mapping, read-only and strobe checks, and
+the access phase uses only that select with the write flag and the data.
+The select register loads the decode of the pins in every cycle in which
+``PSEL`` is high, in reset as well, and the select of no register in
+every other cycle. The protocol keeps the address, direction and strobes
+stable from the setup phase to the end of the access phase, so the select
+always belongs to the transfer in its access phase, also when a reset
+holds the access phase for some cycles or the setup phase fell in reset.
+No path then runs from those pins to a register or to the read data in
+the access phase. An access phase with ``PSEL`` low in the cycle before
+it breaks the protocol, and it ends with ``PSLVERR`` and no effect. The
+read data, the error and every write enable are gated by the access
+phase, which needs the block out of reset.
+
+A counter's read value is its count plus the charge of the cycle before.
+To keep that add off the read path, the counters keep their possible read
+values in registers, so the read only picks one.
 
 Divergence, stack build
 -----------------------
