@@ -350,8 +350,7 @@ equality by induction.
 The collectors take the grant of each bank as one bit per collector, and a
 slot arrives when its collector holds the bank's grant and the slot's row
 is the row that its collector requested on that bank. So the granted row
-drives only the bank, and the compare against it that every slot used to
-make is gone from the row's load.
+drives only the bank's RAM address and write-buffer lookup.
 
 Reuse
 ~~~~~
@@ -810,11 +809,8 @@ in one stage and a fixed latency, and they cost area.
      - about 14,200 um²
 
 So the unit grows by about 7,800 um² net, before buffering. The numbers
-are estimates from the library's cell areas. ``make synth
-DIVERGENCE=barrier`` at full size measured the whole block at 101,084 um²
-with 113,396 flops and 64 macros, against 92,076 um², 83,212 flops and 69
-macros for the one-at-a-time unit, so the pipelined unit costs about
-9,000 um², some 10% of the block.
+are estimates from the library's cell areas, and the README gives the
+block's measured area.
 
 Each stage keeps to the logic depth of one of the old election steps. The
 accept cycle reads the warp's state, pc row and masks through the
@@ -827,13 +823,9 @@ compare. The select stage has the arrival check and the candidate step,
 the pick stage the priority encoder and the pc multiplexer, and the group
 stage the compares and the write enables of the warp's state.
 
-In ``make synth DIVERGENCE=barrier`` at full size (netlist built for the
-2,150 ps period of every block) the unit's worst path has +496.8 ps of
-slack. It runs from the request's warp number in dispatch's control
-register through the warp's state to the answer register, which is the
-quick answer. The block's worst path, +200.2 ps, is outside the unit (a
-collector's age register to a register-file bank's address). The same run
-on the one-at-a-time unit gave +166.4 ps.
+The unit's worst path runs from the request's warp number in dispatch's
+control register through the warp's state to the answer register, which
+is the quick answer. The block's worst paths lie outside the unit.
 
 Budgets
 -------

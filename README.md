@@ -294,7 +294,7 @@ the barrier build.
 | Per-warp issue counts and active masks on divergent kernels against the model | exact match | exact in every test of both builds | `make test` |
 | Issue rate, mixed ALU and FMA work | none | 0.900 and 0.908 | `make test` (`perf_mixed_alu_fma`) |
 | Issue rate, divergent code (a short if/else every few micro-ops, a loop with varying trip counts), 16 warps, 20,000 cycles | at least 0.90 in the barrier build | 0.990 and 0.993 | `make test` (`perf_divergent`) |
-| Barrier build, same kernel: cycles in which the divergence unit's ready is low (an answer held), and in which a control micro-op waits for it | none | 3.7% and 1.6% (76.4% and 76.1% with the unit of release 1.0) | `make test` (`perf_divergent`) |
+| Barrier build, same kernel: cycles in which the divergence unit's ready is low (an answer held), and in which a control micro-op waits for it | none | 3.7% and 1.6% | `make test` (`perf_divergent`) |
 | Attached build, real MMA unit: MMA micro-ops per cycle on independent MMA pairs with reuse, 16 warps, 20,000 cycles | at least 0.45 | 0.498 and 0.498 | `make test` (`perf_mma_pairs`) |
 | Attached build: micro-ops per cycle in total on one MMA pair for every two independent two-source ALU micro-ops, 16 warps, 20,000 cycles | at least 0.85 | 0.991 and 0.994 | `make test` (`perf_mma_alu_mix`) |
 | ALU issue rate while the SFU and LSU keep their readies low, with both caps reached | none | 0.631 and 0.631 | `make test` (`var_ports_stalled_caps`) |
@@ -408,20 +408,15 @@ prove.
   `make proof-strength` can reach the same limit.
 - The load-store unit's full-size synthesis (`make synth BLOCK=lsu`) keeps
   +109.7 ps of setup slack, short of the 250 ps margin. The worst path runs
-  from A1's address add and fault checks into the PMT's fault record. One
-  attempt with a head register in the port buffer and the range check
-  beside the add reached +92.6 ps and was not taken in. The unit's APB read
-  still decodes the address in the access phase, and its path from
-  `i_paddr[3]` to `o_prdata[31]` keeps +148.9 ps.
+  from A1's address add and fault checks into the PMT's fault record. The
+  unit's APB read decodes the address in the access phase, and its path
+  from `i_paddr[3]` to `o_prdata[31]` keeps +148.9 ps.
 - The matrix-multiply-accumulate unit's full-size synthesis
-  (`make synth BLOCK=mma`) meets the 250 ps margin by 68 ps (+318.0 ps),
-  and its figures move with small changes elsewhere in the design. Before
-  the APB decode was registered, the worst path ran from `i_paddr[6]` to
-  `o_prdata[28]` at +236.5 ps. Changing only the ID register's value then
-  gave +428.9 ps on that path and a worst slack of +393.5 ps, in M2. With
-  the decode registered, the worst path runs from a counter's pending
-  charge through its add into the read data, and M1 and M2 keep +391.5 ps
-  and +393.4 ps.
+  (`make synth BLOCK=mma`) meets the 250 ps margin by 68 ps (+318.0 ps).
+  The worst path runs from a counter's pending charge through its add into
+  the APB read data, and M1 and M2 keep +391.5 ps and +393.4 ps. The
+  figures move by tens of picoseconds with small changes elsewhere in the
+  unit.
 - The load-store unit's result proof shows that no second result and no
   result without an accepted micro-op can occur, and that no micro-op leaves
   the table without its result. That a result arrives at all is left to the
@@ -464,18 +459,16 @@ prove.
   cycles, so it takes at least 5 requests in any 9 cycles rather than one
   a cycle. `perf_divergent` is not limited by it.
 - Barrier build: the divergence unit keeps the thread pcs and barrier masks
-  in flops instead of five RAM macros, so that a regroup can start in every
-  cycle. Full-size synthesis measures the barrier build at 103,670 um²
-  with 116,839 flops, against 92,076 um² and 83,212 flops with the macros
-  of release 1.0 (`make synth DIVERGENCE=barrier`).
+  in flops instead of RAM macros, so that a regroup can start in every
+  cycle. The architecture's section "Area and timing" of the barrier
+  build's divergence unit gives the cost.
 - Neither policy bounds the wait of a head over a collector cap. Under
   round-robin a warp with a stream of SFU micro-ops behind a slow SFU can
   take each place that the caps free before another warp's store or MMA
   micro-op, because ALU issues of other warps leave the pointer behind it
-  (design review rows 49 and 50). A turn for these heads was tried and
-  dropped, because it put a priority pick in front of the issue pick and
-  the barrier build's full-size synthesis then missed setup by 4.1 ps
-  (`make synth DIVERGENCE=barrier` on that RTL).
+  (design review rows 49 and 50). A bound needs a priority pick for these
+  heads in front of the issue pick, which lengthens the issue stage's
+  longest paths.
 - Stack build: an EXIT waits only for the dispatch of its warp's stores, not
   their completions, so a warp's EXIT can complete a CTA arrival while its
   stores are still in flight, and a load of a released warp can reach
