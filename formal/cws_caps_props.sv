@@ -67,6 +67,7 @@ module cws_caps_props
   logic         [         NUM_COLLECTORS-1:0][NUM_COLLECTORS-1:0]            older;
   logic         [         NUM_COLLECTORS-1:0][     NUM_BANKS-1:0]            req;
   logic         [         NUM_COLLECTORS-1:0][     NUM_BANKS-1:0][ROW_W-1:0] req_row;
+  logic         [         NUM_COLLECTORS-1:0][     NUM_BANKS-1:0]            req_keep;
   reg_release_t [NUM_COLLECTORS*NUM_SRCS-1:0]                                read_release;
   issue_t       [         NUM_COLLECTORS-1:0]                                uop;
   logic         [         NUM_COLLECTORS-1:0]                                ready;
@@ -156,6 +157,7 @@ module cws_caps_props
       .o_older         (older),
       .o_req           (req),
       .o_req_row       (req_row),
+      .o_req_keep      (req_keep),
       .i_read_valid    (read_valid),
       .i_read_row      (read_row),
       .i_read_coll     (read_coll),
@@ -175,7 +177,10 @@ module cws_caps_props
       .i_rst_n       (i_rst_n),
       .i_req         (req),
       .i_req_row     (req_row),
+      .i_req_keep    (req_keep),
       .i_older       (older),
+      .i_issue_valid (issue_valid),
+      .i_issue_coll  (issue_coll),
       .i_drain_urgent(i_drain_urgent),
       .o_read_valid  (read_valid),
       .o_read_row    (read_row),

@@ -1,5 +1,6 @@
 // Collectors, bank arbiter and dispatch: every issued micro-op is
-// dispatched exactly once, and every bank serves one read per cycle
+// dispatched exactly once, every bank serves one read per cycle, and the
+// arbiter's registered compare matches the compare of the present cycle
 
 module cws_collector_props
   import cws_pkg::*;
@@ -39,6 +40,7 @@ module cws_collector_props
   logic         [         NUM_COLLECTORS-1:0][NUM_COLLECTORS-1:0]            older;
   logic         [         NUM_COLLECTORS-1:0][     NUM_BANKS-1:0]            req;
   logic         [         NUM_COLLECTORS-1:0][     NUM_BANKS-1:0][ROW_W-1:0] req_row;
+  logic         [         NUM_COLLECTORS-1:0][     NUM_BANKS-1:0]            req_keep;
   reg_release_t [NUM_COLLECTORS*NUM_SRCS-1:0]                                read_release;
   issue_t       [         NUM_COLLECTORS-1:0]                                uop;
   logic         [         NUM_COLLECTORS-1:0]                                ready;
@@ -87,6 +89,7 @@ module cws_collector_props
       .o_older         (older),
       .o_req           (req),
       .o_req_row       (req_row),
+      .o_req_keep      (req_keep),
       .i_read_valid    (read_valid),
       .i_read_row      (read_row),
       .i_read_coll     (read_coll),
@@ -106,7 +109,10 @@ module cws_collector_props
       .i_rst_n       (i_rst_n),
       .i_req         (req),
       .i_req_row     (req_row),
+      .i_req_keep    (req_keep),
       .i_older       (older),
+      .i_issue_valid (i_issue_valid),
+      .i_issue_coll  (i_issue_coll),
       .i_drain_urgent(i_drain_urgent),
       .o_read_valid  (read_valid),
       .o_read_row    (read_row),
@@ -231,6 +237,27 @@ module cws_collector_props
     p_busy_holds :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) busy[c] == holds_r[c]);
   end
+
+  // Present compare of requests and ages
+  logic [NUM_BANKS-1:0][NUM_COLLECTORS-1:0] older_request;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      for (int c = 0; c < NUM_COLLECTORS; c++) begin
+        older_request[b][c] = 1'b0;
+        for (int d = 0; d < NUM_COLLECTORS; d++) begin
+          if (d != c) begin
+            older_request[b][c] = older_request[b][c] | (req[d][b] & older[d][c]);
+          end
+        end
+      end
+    end
+  end
+
+  // Registered compare equals the present one
+  p_blocked_compare :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      u_bank_arbiter.blocked_r == older_request);
 
   // One read per bank, for a slot that asks for that row
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank

@@ -221,6 +221,7 @@ module cws_read_order_props
   logic      [NUM_COLLECTORS-1:0][NUM_COLLECTORS-1:0]            coll_older;
   logic      [NUM_COLLECTORS-1:0][     NUM_BANKS-1:0]            coll_req;
   logic      [NUM_COLLECTORS-1:0][     NUM_BANKS-1:0][ROW_W-1:0] coll_req_row;
+  logic      [NUM_COLLECTORS-1:0][     NUM_BANKS-1:0]            coll_req_keep;
   issue_t    [NUM_COLLECTORS-1:0]                                coll_uop;
   logic      [NUM_COLLECTORS-1:0]                                coll_ready;
   operands_t [NUM_COLLECTORS-1:0]                                coll_operands;
@@ -243,6 +244,7 @@ module cws_read_order_props
       .o_older         (coll_older),
       .o_req           (coll_req),
       .o_req_row       (coll_req_row),
+      .o_req_keep      (coll_req_keep),
       .i_read_valid    (read_valid),
       .i_read_row      (read_row),
       .i_read_coll     (read_coll),
@@ -277,7 +279,10 @@ module cws_read_order_props
       .i_rst_n       (rst_n),
       .i_req         (coll_req),
       .i_req_row     (coll_req_row),
+      .i_req_keep    (coll_req_keep),
       .i_older       (coll_older),
+      .i_issue_valid (issue_valid),
+      .i_issue_coll  (issue_coll),
       .i_drain_urgent(drain_urgent),
       .o_read_valid  (read_valid),
       .o_read_row    (read_row),
@@ -1180,6 +1185,7 @@ module cws_read_order_props
   logic wbuf_ok;
   logic rf_ok;
   logic queue_ok;
+  logic arbiter_ok;
 
   // Scheduler picks
   // Without launches the warp age stays at its reset order.
@@ -1607,6 +1613,27 @@ module cws_read_order_props
         && (vq_prio != '0) && ((vq_prio & (vq_prio - 3'd1)) == '0);
   end
 
+  // Registered bank compare against the present requests and ages
+  // A stale bit could grant a bank to two collectors, which would then both
+  // take the OR of their rows.
+  always_comb begin
+    arbiter_ok = 1'b1;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      for (int c = 0; c < NUM_COLLECTORS; c++) begin
+        logic older_request;
+        older_request = 1'b0;
+        for (int d = 0; d < NUM_COLLECTORS; d++) begin
+          if (d != c) begin
+            older_request = older_request | (coll_req[d][b] & coll_older[d][c]);
+          end
+        end
+        if (u_bank_arbiter.blocked_r[b][c] != older_request) begin
+          arbiter_ok = 1'b0;
+        end
+      end
+    end
+  end
+
   // Checks and induction parts
   // Every check is asserted in the cycle it describes. Without
   // CWS_READ_ORDER_PART all of them are asserted from reset. With it, every
@@ -1636,6 +1663,7 @@ module cws_read_order_props
     CHECK_QUEUE,
     CHECK_ISSUE_ORDER,
     CHECK_READ_ORDER,
+    CHECK_ARBITER,
     NUM_CHECKS
   } check_e;
 
@@ -1663,6 +1691,7 @@ module cws_read_order_props
     checks[CHECK_QUEUE] = queue_ok;
     checks[CHECK_ISSUE_ORDER] = issue_order_ok;
     checks[CHECK_READ_ORDER] = port_order_ok == '1;
+    checks[CHECK_ARBITER] = arbiter_ok;
   end
 
 `ifdef CWS_READ_ORDER_PART
@@ -1711,6 +1740,7 @@ module cws_read_order_props
       a_rf : assert (!asserted[CHECK_RF] || rf_ok);
       a_queue : assert (!asserted[CHECK_QUEUE] || queue_ok);
       p_issue_in_order : assert (!asserted[CHECK_ISSUE_ORDER] || issue_order_ok);
+      a_arbiter : assert (!asserted[CHECK_ARBITER] || arbiter_ok);
     end
   end
 

@@ -21,6 +21,7 @@ module cws_collector
     output logic [NUM_COLLECTORS-1:0][NUM_COLLECTORS-1:0] o_older,
     output logic [NUM_COLLECTORS-1:0][NUM_BANKS-1:0] o_req,
     output logic [NUM_COLLECTORS-1:0][NUM_BANKS-1:0][ROW_W-1:0] o_req_row,
+    output logic [NUM_COLLECTORS-1:0][NUM_BANKS-1:0] o_req_keep,
     input logic [NUM_BANKS-1:0] i_read_valid,
     input logic [NUM_BANKS-1:0][ROW_W-1:0] i_read_row,
     input logic [NUM_BANKS-1:0][COLL_W-1:0] i_read_coll,
@@ -202,6 +203,21 @@ module cws_collector
     end
   end
 
+  // Kept requests
+  // These are the next requests of every collector not written at issue.
+  // They skip the issue decode, so the arbiter can register its compare
+  // without lengthening the issue path.
+  always_comb begin
+    o_req_keep = '0;
+    for (int c = 0; c < NUM_COLLECTORS; c++) begin
+      for (int k = 0; k < NUM_SRCS; k++) begin
+        if (pending_r[c][k] && !grant[c][k]) begin
+          o_req_keep[c][uop_r[c].entry.src[k].bank] = 1'b1;
+        end
+      end
+    end
+  end
+
   // Control registers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -323,6 +339,10 @@ module cws_collector
   end
 
   for (genvar c = 0; c < NUM_COLLECTORS; c++) begin : g_coll_check
+    a_keep_next :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_req_keep[c] == (issue_sel[c] ? '0 : req_nxt[c]));
+
     a_idle_quiet :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         !busy_r[c] |-> (pending_r[c] == '0) && (arriving_r[c] == '0) && (hit_r[c] == '0));

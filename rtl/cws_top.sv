@@ -139,6 +139,7 @@ module cws_top
   logic         [         NUM_COLLECTORS-1:0][NUM_COLLECTORS-1:0]            coll_older;
   logic         [         NUM_COLLECTORS-1:0][     NUM_BANKS-1:0]            coll_req;
   logic         [         NUM_COLLECTORS-1:0][     NUM_BANKS-1:0][ROW_W-1:0] coll_req_row;
+  logic         [         NUM_COLLECTORS-1:0][     NUM_BANKS-1:0]            coll_req_keep;
   reg_release_t [NUM_COLLECTORS*NUM_SRCS-1:0]                                read_release;
   issue_t       [         NUM_COLLECTORS-1:0]                                coll_uop;
   logic         [         NUM_COLLECTORS-1:0][        WARP_W-1:0]            coll_warp;
@@ -343,6 +344,7 @@ module cws_top
       .o_older         (coll_older),
       .o_req           (coll_req),
       .o_req_row       (coll_req_row),
+      .o_req_keep      (coll_req_keep),
       .i_read_valid    (read_valid),
       .i_read_row      (read_row),
       .i_read_coll     (read_coll),
@@ -372,7 +374,10 @@ module cws_top
       .i_rst_n       (i_rst_n),
       .i_req         (coll_req),
       .i_req_row     (coll_req_row),
+      .i_req_keep    (coll_req_keep),
       .i_older       (coll_older),
+      .i_issue_valid (issue_valid),
+      .i_issue_coll  (issue_coll),
       .i_drain_urgent(drain_urgent),
       .o_read_valid  (read_valid),
       .o_read_row    (read_row),
