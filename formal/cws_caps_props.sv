@@ -76,7 +76,7 @@ module cws_caps_props
   // Arbiter outputs
   logic         [              NUM_BANKS-1:0]                                read_valid;
   logic         [              NUM_BANKS-1:0][         ROW_W-1:0]            read_row;
-  logic         [              NUM_BANKS-1:0][        COLL_W-1:0]            read_coll;
+  logic         [         NUM_COLLECTORS-1:0][     NUM_BANKS-1:0]            read_grant;
 
   // Dispatch outputs
   logic                                                                      dispatch_valid;
@@ -158,9 +158,7 @@ module cws_caps_props
       .o_req           (req),
       .o_req_row       (req_row),
       .o_req_keep      (req_keep),
-      .i_read_valid    (read_valid),
-      .i_read_row      (read_row),
-      .i_read_coll     (read_coll),
+      .i_read_grant    (read_grant),
       .i_bank_data     (i_bank_data),
       .i_write_release (i_write_release),
       .i_warp_flush    (i_warp_flush),
@@ -182,9 +180,9 @@ module cws_caps_props
       .i_issue_valid (issue_valid),
       .i_issue_coll  (issue_coll),
       .i_drain_urgent(i_drain_urgent),
+      .o_read_grant  (read_grant),
       .o_read_valid  (read_valid),
-      .o_read_row    (read_row),
-      .o_read_coll   (read_coll)
+      .o_read_row    (read_row)
   );
 
   cws_dispatch #(

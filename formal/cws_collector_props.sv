@@ -1,6 +1,7 @@
 // Collectors, bank arbiter and dispatch: every issued micro-op is
 // dispatched exactly once, every bank serves one read per cycle, and the
-// arbiter's registered compare matches the compare of the present cycle
+// arbiter's registered compare and the slot grants match the compare and
+// the bank read of the present cycle
 
 module cws_collector_props
   import cws_pkg::*;
@@ -47,9 +48,9 @@ module cws_collector_props
   operands_t    [         NUM_COLLECTORS-1:0]                                operands;
 
   // Arbiter outputs
+  logic         [         NUM_COLLECTORS-1:0][     NUM_BANKS-1:0]            read_grant;
   logic         [              NUM_BANKS-1:0]                                read_valid;
   logic         [              NUM_BANKS-1:0][         ROW_W-1:0]            read_row;
-  logic         [              NUM_BANKS-1:0][        COLL_W-1:0]            read_coll;
 
   // Dispatch outputs
   logic                                                                      dispatch_valid;
@@ -90,9 +91,7 @@ module cws_collector_props
       .o_req           (req),
       .o_req_row       (req_row),
       .o_req_keep      (req_keep),
-      .i_read_valid    (read_valid),
-      .i_read_row      (read_row),
-      .i_read_coll     (read_coll),
+      .i_read_grant    (read_grant),
       .i_bank_data     (i_bank_data),
       .i_write_release (i_write_release),
       .i_warp_flush    (i_warp_flush),
@@ -114,9 +113,9 @@ module cws_collector_props
       .i_issue_valid (i_issue_valid),
       .i_issue_coll  (i_issue_coll),
       .i_drain_urgent(i_drain_urgent),
+      .o_read_grant  (read_grant),
       .o_read_valid  (read_valid),
-      .o_read_row    (read_row),
-      .o_read_coll   (read_coll)
+      .o_read_row    (read_row)
   );
 
   cws_dispatch u_dispatch (
@@ -238,17 +237,22 @@ module cws_collector_props
     assert property (@(posedge i_clk) disable iff (!i_rst_n) busy[c] == holds_r[c]);
   end
 
-  // Present compare of requests and ages
+  // Present compare of requests and ages, and the bank reads it gives
   logic [NUM_BANKS-1:0][NUM_COLLECTORS-1:0] older_request;
+  logic [NUM_BANKS-1:0][        COLL_W-1:0] read_coll;
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
+      read_coll[b] = '0;
       for (int c = 0; c < NUM_COLLECTORS; c++) begin
         older_request[b][c] = 1'b0;
         for (int d = 0; d < NUM_COLLECTORS; d++) begin
           if (d != c) begin
             older_request[b][c] = older_request[b][c] | (req[d][b] & older[d][c]);
           end
+        end
+        if (read_grant[c][b]) begin
+          read_coll[b] = read_coll[b] | COLL_W'(c);
         end
       end
     end
@@ -259,11 +263,64 @@ module cws_collector_props
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       u_bank_arbiter.blocked_r == older_request);
 
-  // One read per bank, for a slot that asks for that row
+  // Slot grants by the bank's read, its collector and its row
+  logic [NUM_COLLECTORS-1:0][NUM_SRCS-1:0] bank_read;
+
+  always_comb begin
+    for (int c = 0; c < NUM_COLLECTORS; c++) begin
+      for (int k = 0; k < NUM_SRCS; k++) begin
+        bank_read[c][k] = u_collector.pending_r[c][k]
+            && read_valid[uop[c].entry.src[k].bank]
+            && (read_coll[uop[c].entry.src[k].bank] == COLL_W'(c))
+            && (read_row[uop[c].entry.src[k].bank] == uop[c].entry.src[k].row);
+      end
+    end
+  end
+
+  p_slot_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) u_collector.grant == bank_read);
+
+  // A request that is refused is registered again in the next cycle
+  logic [NUM_COLLECTORS-1:0][NUM_BANKS-1:0] refused_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      refused_r <= '0;
+    end else begin
+      refused_r <= req & ~read_grant;
+    end
+  end
+
+  p_refused_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (req & ~read_grant & ~req_keep) == '0);
+
+  p_refused_registered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (refused_r & ~req) == '0);
+
+  // One read per bank, for a slot that asks for that row, and none while
+  // the bank's drain is urgent
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
-    p_read_requested :
+    logic [NUM_COLLECTORS-1:0] bank_grant;
+
+    always_comb begin
+      for (int c = 0; c < NUM_COLLECTORS; c++) begin
+        bank_grant[c] = read_grant[c][b];
+      end
+    end
+
+    p_one_grant :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !read_valid[b] || (req[read_coll[b]][b] && (req_row[read_coll[b]][b] == read_row[b])));
+        ((bank_grant & (bank_grant - 1'b1)) == '0) && (read_valid[b] == (bank_grant != '0)));
+
+    p_urgent_no_grant :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !i_drain_urgent[b] || (bank_grant == '0));
+
+    for (genvar c = 0; c < NUM_COLLECTORS; c++) begin : g_coll
+      p_read_requested :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          !read_grant[c][b] || (req[c][b] && (req_row[c][b] == read_row[b])));
+    end
   end
 
 endmodule

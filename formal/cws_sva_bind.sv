@@ -449,18 +449,68 @@ module cws_bank_arbiter_sva
     input logic                                                i_rst_n,
     input logic [NUM_COLLECTORS-1:0][NUM_BANKS-1:0]            i_req,
     input logic [NUM_COLLECTORS-1:0][NUM_BANKS-1:0][ROW_W-1:0] i_req_row,
-    input logic [     NUM_BANKS-1:0]                           o_read_valid,
-    input logic [     NUM_BANKS-1:0][    ROW_W-1:0]            o_read_row,
-    input logic [     NUM_BANKS-1:0][   COLL_W-1:0]            o_read_coll
+    input logic [NUM_COLLECTORS-1:0][NUM_BANKS-1:0]            o_read_grant,
+    input logic [     NUM_BANKS-1:0][    ROW_W-1:0]            o_read_row
 );
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
-    s_read_requested :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_read_valid[b] |-> i_req[o_read_coll[b]][b]
-        && (i_req_row[o_read_coll[b]][b] == o_read_row[b]))
-    else $error("cws_bank_arbiter_sva: bank %0d read without a matching request", b);
+    for (genvar c = 0; c < NUM_COLLECTORS; c++) begin : g_coll
+      s_read_requested :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          o_read_grant[c][b] |-> i_req[c][b] && (i_req_row[c][b] == o_read_row[b]))
+      else
+        $error(
+            "cws_bank_arbiter_sva: bank %0d read for collector %0d without a matching request", b, c
+        );
+    end
   end
+
+endmodule
+
+// Slot grants against the bank's read: a slot arrives exactly when its bank
+// reads its row for its collector
+module cws_read_grant_sva
+  import cws_pkg::*;
+(
+    input logic                                       i_clk,
+    input logic                                       i_rst_n,
+    input logic   [     NUM_BANKS-1:0]                read_valid,
+    input logic   [     NUM_BANKS-1:0][    ROW_W-1:0] read_row,
+    input logic   [NUM_COLLECTORS-1:0][NUM_BANKS-1:0] read_grant,
+    input issue_t [NUM_COLLECTORS-1:0]                coll_uop,
+    input logic   [NUM_COLLECTORS-1:0][ NUM_SRCS-1:0] slot_pending,
+    input logic   [NUM_COLLECTORS-1:0][ NUM_SRCS-1:0] slot_grant
+);
+
+  logic [NUM_BANKS-1:0][COLL_W-1:0] read_coll;
+  logic [NUM_COLLECTORS-1:0][NUM_SRCS-1:0] bank_read;
+
+  // Granted collector of each bank
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      read_coll[b] = '0;
+      for (int c = 0; c < NUM_COLLECTORS; c++) begin
+        if (read_grant[c][b]) begin
+          read_coll[b] = read_coll[b] | COLL_W'(c);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_COLLECTORS; c++) begin
+      for (int k = 0; k < NUM_SRCS; k++) begin
+        bank_read[c][k] = slot_pending[c][k]
+            && read_valid[coll_uop[c].entry.src[k].bank]
+            && (read_coll[coll_uop[c].entry.src[k].bank] == COLL_W'(c))
+            && (read_row[coll_uop[c].entry.src[k].bank] == coll_uop[c].entry.src[k].row);
+      end
+    end
+  end
+
+  s_slot_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_grant == bank_read)
+  else $error("cws_read_grant_sva: slot grants %b, bank reads %b", slot_grant, bank_read);
 
 endmodule
 
@@ -1240,6 +1290,12 @@ bind cws_rf_bank cws_rf_bank_sva u_rf_bank_sva (.*);
 bind cws_collector cws_collector_sva u_collector_sva (.*);
 
 bind cws_bank_arbiter cws_bank_arbiter_sva u_bank_arbiter_sva (.*);
+
+bind cws_top cws_read_grant_sva u_read_grant_sva (
+    .slot_pending(u_collector.pending_r),
+    .slot_grant  (u_collector.grant),
+    .*
+);
 
 bind cws_top cws_read_order_sva u_read_order_sva (.*);
 

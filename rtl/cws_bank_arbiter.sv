@@ -18,16 +18,15 @@ module cws_bank_arbiter
     input  logic                                                     i_issue_valid,
     input  logic [        COLL_W-1:0]                                i_issue_coll,
     input  logic [     NUM_BANKS-1:0]                                i_drain_urgent,
+    output logic [NUM_COLLECTORS-1:0][     NUM_BANKS-1:0]            o_read_grant,
     output logic [     NUM_BANKS-1:0]                                o_read_valid,
-    output logic [     NUM_BANKS-1:0][         ROW_W-1:0]            o_read_row,
-    output logic [     NUM_BANKS-1:0][        COLL_W-1:0]            o_read_coll
+    output logic [     NUM_BANKS-1:0][         ROW_W-1:0]            o_read_row
 );
 
   logic [NUM_COLLECTORS-1:0]                     issue_sel;
   logic [     NUM_BANKS-1:0][NUM_COLLECTORS-1:0] blocked_r;
   logic [     NUM_BANKS-1:0][NUM_COLLECTORS-1:0] blocked_nxt;
   logic [     NUM_BANKS-1:0][NUM_COLLECTORS-1:0] grant;
-  logic [NUM_COLLECTORS-1:0][     NUM_BANKS-1:0] read_grant;
 
   always_comb begin
     for (int c = 0; c < NUM_COLLECTORS; c++) begin
@@ -71,24 +70,22 @@ module cws_bank_arbiter
     for (int b = 0; b < NUM_BANKS; b++) begin
       for (int c = 0; c < NUM_COLLECTORS; c++) begin
         grant[b][c] = i_req[c][b] && !blocked_r[b][c];
-        read_grant[c][b] = grant[b][c] && !i_drain_urgent[b];
+        o_read_grant[c][b] = grant[b][c] && !i_drain_urgent[b];
       end
     end
   end
 
-  // Bank read, row and collector
-  // The row and collector follow the grant before the urgent gate, since
-  // the bank and the collectors ignore them without a read.
+  // Bank read and row
+  // The row follows the grant before the urgent gate, since the bank ignores
+  // it without a read.
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
       o_read_valid[b] = 1'b0;
       o_read_row[b]   = '0;
-      o_read_coll[b]  = '0;
       for (int c = 0; c < NUM_COLLECTORS; c++) begin
-        o_read_valid[b] = o_read_valid[b] | read_grant[c][b];
+        o_read_valid[b] = o_read_valid[b] | o_read_grant[c][b];
         if (grant[b][c]) begin
-          o_read_row[b]  = o_read_row[b] | i_req_row[c][b];
-          o_read_coll[b] = o_read_coll[b] | COLL_W'(c);
+          o_read_row[b] = o_read_row[b] | i_req_row[c][b];
         end
       end
     end
@@ -132,11 +129,6 @@ module cws_bank_arbiter
     assert property (@(posedge i_clk) disable iff (!i_rst_n) (|req_by_bank[b]) == (|grant[b]))
     else $error("cws_bank_arbiter: bank %0d requested but not granted", b);
 
-    a_granted_requested :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     !o_read_valid[b] || i_req[o_read_coll[b]][b])
-    else $error("cws_bank_arbiter: bank %0d granted without a request", b);
-
     a_urgent_blocks_read :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_drain_urgent[b] && o_read_valid[b]))
     else $error("cws_bank_arbiter: bank %0d read granted during an urgent drain", b);
@@ -144,7 +136,7 @@ module cws_bank_arbiter
     for (genvar c = 0; c < NUM_COLLECTORS; c++) begin : g_coll_check
       a_urgent_no_grant :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          i_drain_urgent[b] |-> !read_grant[c][b])
+          i_drain_urgent[b] |-> !o_read_grant[c][b])
       else $error("cws_bank_arbiter: bank %0d granted to collector %0d while urgent", b, c);
 
       a_keep_requested :
@@ -153,12 +145,12 @@ module cws_bank_arbiter
 
       a_refused_kept :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          i_req[c][b] && !read_grant[c][b] |-> i_req_keep[c][b])
+          i_req[c][b] && !o_read_grant[c][b] |-> i_req_keep[c][b])
       else $error("cws_bank_arbiter: collector %0d dropped a refused bank %0d request", c, b);
 
       a_refused_registered :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          i_req[c][b] && !read_grant[c][b] |=> i_req[c][b])
+          i_req[c][b] && !o_read_grant[c][b] |=> i_req[c][b])
       else $error("cws_bank_arbiter: collector %0d bank %0d request lost without a grant", c, b);
     end
   end

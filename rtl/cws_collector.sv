@@ -3,9 +3,10 @@
 // Each collector holds one issued micro-op and NUM_SRCS operand slots. At
 // issue a slot becomes zero (no source or R255), a reuse hit on the operand
 // that the warp's previous micro-op left in the same slot, or a pending read
-// of its own bank. A pending slot requests its bank, is marked arriving by
-// the grant and takes that bank's read bus in the next cycle, the same cycle
-// in which dispatch can already load the operand from the bus.
+// of its own bank. A pending slot requests its bank and is marked arriving
+// when its collector holds that bank's grant and the slot's row is the one
+// the collector asked for there. It takes the bank's read bus in the next
+// cycle, the same cycle in which dispatch can already load the operand.
 
 module cws_collector
   import cws_pkg::*;
@@ -22,9 +23,7 @@ module cws_collector
     output logic [NUM_COLLECTORS-1:0][NUM_BANKS-1:0] o_req,
     output logic [NUM_COLLECTORS-1:0][NUM_BANKS-1:0][ROW_W-1:0] o_req_row,
     output logic [NUM_COLLECTORS-1:0][NUM_BANKS-1:0] o_req_keep,
-    input logic [NUM_BANKS-1:0] i_read_valid,
-    input logic [NUM_BANKS-1:0][ROW_W-1:0] i_read_row,
-    input logic [NUM_BANKS-1:0][COLL_W-1:0] i_read_coll,
+    input logic [NUM_COLLECTORS-1:0][NUM_BANKS-1:0] i_read_grant,
     input row_data_t [NUM_BANKS-1:0] i_bank_data,
     input reg_release_t i_write_release,
     input logic [NUM_WARPS-1:0] i_warp_flush,
@@ -115,9 +114,8 @@ module cws_collector
             && (i_write_release.warp == uop_r[c].warp)
             && (i_write_release.reg_num == uop_r[c].entry.src[k].reg_num);
         grant[c][k] = pending_r[c][k]
-            && i_read_valid[uop_r[c].entry.src[k].bank]
-            && (i_read_coll[uop_r[c].entry.src[k].bank] == COLL_W'(c))
-            && (i_read_row[uop_r[c].entry.src[k].bank] == uop_r[c].entry.src[k].row);
+            && i_read_grant[c][uop_r[c].entry.src[k].bank]
+            && (req_row_r[c][uop_r[c].entry.src[k].bank] == uop_r[c].entry.src[k].row);
       end
     end
   end
@@ -320,28 +318,26 @@ module cws_collector
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_dispatch_valid |-> o_ready[i_dispatch_coll]);
 
-  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_check
-    logic granted_slot;
+  for (genvar c = 0; c < NUM_COLLECTORS; c++) begin : g_coll_check
+    a_keep_next :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_req_keep[c] == (issue_sel[c] ? '0 : req_nxt[c]));
 
-    always_comb begin
-      granted_slot = 1'b0;
-      for (int c = 0; c < NUM_COLLECTORS; c++) begin
+    for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_check
+      logic granted_slot;
+
+      always_comb begin
+        granted_slot = 1'b0;
         for (int k = 0; k < NUM_SRCS; k++) begin
           if (grant[c][k] && (uop_r[c].entry.src[k].bank == BANK_W'(b))) begin
             granted_slot = 1'b1;
           end
         end
       end
+
+      a_grant_pending :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) i_read_grant[c][b] |-> granted_slot);
     end
-
-    a_grant_pending :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_read_valid[b] |-> granted_slot);
-  end
-
-  for (genvar c = 0; c < NUM_COLLECTORS; c++) begin : g_coll_check
-    a_keep_next :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_req_keep[c] == (issue_sel[c] ? '0 : req_nxt[c]));
 
     a_idle_quiet :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -148,7 +148,7 @@ module cws_top
   operands_t    [         NUM_COLLECTORS-1:0]                                coll_operands;
   logic         [              NUM_BANKS-1:0]                                read_valid;
   logic         [              NUM_BANKS-1:0][         ROW_W-1:0]            read_row;
-  logic         [              NUM_BANKS-1:0][        COLL_W-1:0]            read_coll;
+  logic         [         NUM_COLLECTORS-1:0][     NUM_BANKS-1:0]            read_grant;
   row_data_t    [              NUM_BANKS-1:0]                                bank_data;
   logic         [              NUM_BANKS-1:0]                                drain_urgent;
   logic         [              NUM_BANKS-1:0][               2:0]            bank_used;
@@ -345,9 +345,7 @@ module cws_top
       .o_req           (coll_req),
       .o_req_row       (coll_req_row),
       .o_req_keep      (coll_req_keep),
-      .i_read_valid    (read_valid),
-      .i_read_row      (read_row),
-      .i_read_coll     (read_coll),
+      .i_read_grant    (read_grant),
       .i_bank_data     (bank_data),
       .i_write_release (write_release),
       .i_warp_flush    (warp_flush),
@@ -379,9 +377,9 @@ module cws_top
       .i_issue_valid (issue_valid),
       .i_issue_coll  (issue_coll),
       .i_drain_urgent(drain_urgent),
+      .o_read_grant  (read_grant),
       .o_read_valid  (read_valid),
-      .o_read_row    (read_row),
-      .o_read_coll   (read_coll)
+      .o_read_row    (read_row)
   );
 
   // Register-file banks
