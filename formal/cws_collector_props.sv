@@ -321,6 +321,35 @@ module cws_collector_props
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
           !read_grant[c][b] || (req[c][b] && (req_row[c][b] == read_row[b])));
     end
+
+`ifdef CWS_PROOF_COVER
+    // Hard cases for the registered compare
+    logic issue_reads_bank;
+    logic issue_beside_grant;
+
+    always_comb begin
+      issue_reads_bank   = 1'b0;
+      issue_beside_grant = 1'b0;
+      for (int k = 0; k < NUM_SRCS; k++) begin
+        if (i_issue.entry.src[k].read && (i_issue.entry.src[k].bank == BANK_W'(b))) begin
+          issue_reads_bank = 1'b1;
+        end
+      end
+      for (int c = 0; c < NUM_COLLECTORS; c++) begin
+        if (read_grant[c][b] && i_issue_valid && issue_reads_bank
+            && (i_issue_coll != COLL_W'(c))) begin
+          issue_beside_grant = 1'b1;
+        end
+      end
+    end
+
+    c_urgent_two_requesters :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_drain_urgent[b] && req[0][b] && req[1][b]);
+
+    c_issue_beside_grant :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n) issue_beside_grant);
+`endif
   end
 
 endmodule

@@ -26,6 +26,9 @@ FORMAL_PROOFS := \
   div_barrier.election \
   div_barrier.pc_row \
   collector \
+  bank_arbiter.prove \
+  bank_arbiter.cover \
+  bank_arbiter.collector_cover \
   writeback.no_mma \
   writeback.no_lsu \
   writeback.no_sfu \
