@@ -99,6 +99,7 @@ $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 	  *) kind="bounded, depth $$depth" ;; \
 	esac; \
 	start=$$(date +%s); \
+	rm -rf $(FORMAL_BUILD)/$*; \
 	$(SBY) -f -d $(FORMAL_BUILD)/$* $$file $$task >$(FORMAL_BUILD)/$*.log 2>&1; \
 	seconds=$$(( $$(date +%s) - start )); \
 	result=$$(cut -d ' ' -f 1 $(FORMAL_BUILD)/$*/status 2>/dev/null || echo ERROR); \
