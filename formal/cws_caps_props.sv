@@ -67,6 +67,7 @@ module cws_caps_props
   logic         [         NUM_COLLECTORS-1:0][NUM_COLLECTORS-1:0]            older;
   logic         [         NUM_COLLECTORS-1:0][     NUM_BANKS-1:0]            req;
   logic         [         NUM_COLLECTORS-1:0][     NUM_BANKS-1:0][ROW_W-1:0] req_row;
+  logic         [         NUM_COLLECTORS-1:0][     NUM_BANKS-1:0]            req_keep;
   reg_release_t [NUM_COLLECTORS*NUM_SRCS-1:0]                                read_release;
   issue_t       [         NUM_COLLECTORS-1:0]                                uop;
   logic         [         NUM_COLLECTORS-1:0]                                ready;
@@ -75,7 +76,7 @@ module cws_caps_props
   // Arbiter outputs
   logic         [              NUM_BANKS-1:0]                                read_valid;
   logic         [              NUM_BANKS-1:0][         ROW_W-1:0]            read_row;
-  logic         [              NUM_BANKS-1:0][        COLL_W-1:0]            read_coll;
+  logic         [         NUM_COLLECTORS-1:0][     NUM_BANKS-1:0]            read_grant;
 
   // Dispatch outputs
   logic                                                                      dispatch_valid;
@@ -156,9 +157,8 @@ module cws_caps_props
       .o_older         (older),
       .o_req           (req),
       .o_req_row       (req_row),
-      .i_read_valid    (read_valid),
-      .i_read_row      (read_row),
-      .i_read_coll     (read_coll),
+      .o_req_keep      (req_keep),
+      .i_read_grant    (read_grant),
       .i_bank_data     (i_bank_data),
       .i_write_release (i_write_release),
       .i_warp_flush    (i_warp_flush),
@@ -175,11 +175,14 @@ module cws_caps_props
       .i_rst_n       (i_rst_n),
       .i_req         (req),
       .i_req_row     (req_row),
+      .i_req_keep    (req_keep),
       .i_older       (older),
+      .i_issue_valid (issue_valid),
+      .i_issue_coll  (issue_coll),
       .i_drain_urgent(i_drain_urgent),
+      .o_read_grant  (read_grant),
       .o_read_valid  (read_valid),
-      .o_read_row    (read_row),
-      .o_read_coll   (read_coll)
+      .o_read_row    (read_row)
   );
 
   cws_dispatch #(

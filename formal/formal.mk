@@ -26,6 +26,9 @@ FORMAL_PROOFS := \
   div_barrier.election \
   div_barrier.pc_row \
   collector \
+  bank_arbiter.prove \
+  bank_arbiter.cover \
+  bank_arbiter.collector_cover \
   writeback.no_mma \
   writeback.no_lsu \
   writeback.no_sfu \
@@ -96,6 +99,7 @@ $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 	  *) kind="bounded, depth $$depth" ;; \
 	esac; \
 	start=$$(date +%s); \
+	rm -rf $(FORMAL_BUILD)/$*; \
 	$(SBY) -f -d $(FORMAL_BUILD)/$* $$file $$task >$(FORMAL_BUILD)/$*.log 2>&1; \
 	seconds=$$(( $$(date +%s) - start )); \
 	result=$$(cut -d ' ' -f 1 $(FORMAL_BUILD)/$*/status 2>/dev/null || echo ERROR); \
