@@ -1120,9 +1120,10 @@ The APB4 slave has a 12-bit byte address and 32-bit data and runs with zero
 wait states. ``o_pready`` is 1 outside reset and 0 while ``i_rst_n`` is low.
 ``PPROT`` is ignored. ``o_pslverr`` is raised, and the access has no effect,
 for an unmapped address, an address that is not word aligned, a write to a
-read-only register, and a write with ``PSTRB`` other than ``4'b1111``. A read
-of a write-only register returns 0 without error. Fields not listed read 0
-and ignore writes.
+read-only register, and a write with ``PSTRB`` other than ``4'b1111``. An
+access phase with ``PSEL`` low in the cycle before it breaks the protocol, and
+it ends with ``o_pslverr`` and has no effect. A read of a write-only register
+returns 0 without error. Fields not listed read 0 and ignore writes.
 
 .. list-table::
    :header-rows: 1

@@ -45,6 +45,7 @@ module tb_apb_regs;
   logic    [     PC_W-1:0]      fault_pc;
   logic    [          3:0]      fault_cause;
   logic                         issue_valid;
+  logic    [NUM_BANKS-1:0]      read_valid;
   logic                         stall_valid;
   logic    [          2:0]      stall_cause;
 
@@ -66,7 +67,7 @@ module tb_apb_regs;
       .o_policy            (policy),
       .o_launch_valid      (launch_valid),
       .o_launch            (launch),
-      .i_launch_accept     (1'b0),
+      .i_launch_accept     (launch_valid),
       .i_launch_error      (1'b0),
       .i_launch_error_cause(3'd0),
       .i_warp_state        (warp_state),
@@ -75,7 +76,7 @@ module tb_apb_regs;
       .i_fault_pc          (fault_pc),
       .i_fault_cause       (fault_cause),
       .i_issue_valid       (issue_valid),
-      .i_read_valid        ('0),
+      .i_read_valid        (read_valid),
       .i_stall_valid       (stall_valid),
       .i_stall_cause       (stall_cause)
   );
@@ -83,12 +84,15 @@ module tb_apb_regs;
   // Reference model
   // Counters are WIDTH bits wide, so they wrap as the block's must, and the
   // fault count stops at its top value. A strobe in cycle t shows from t + 1.
-  logic   [ WIDTH-1:0] m_count          [NUM_CNT];
+  logic   [ WIDTH-1:0] m_count           [NUM_CNT];
   logic   [ WIDTH-1:0] m_fault_count;
   bit                  m_fault_valid;
   logic   [WARP_W-1:0] m_fault_warp;
   logic   [       3:0] m_fault_cause;
   logic   [  PC_W-1:0] m_fault_pc;
+  logic   [ WIDTH-1:0] m_read_count;
+  bit                  m_read_wrapped;
+  bit                  psel_before;
 
   // Stimulus controls
   drive_e              drive_mode;
@@ -99,8 +103,11 @@ module tb_apb_regs;
   int                  seed;
   longint              cycle;
   longint              reads_checked;
-  int                  wraps_seen       [NUM_CNT];
+  int                  wraps_seen        [NUM_CNT];
   int                  clears_seen;
+  int                  read_wraps_seen;
+  int                  launches_expected;
+  int                  launches_seen;
   int                  saturated_faults;
 
   function automatic logic [APB_ADDR_W-1:0] counter_addr(int k);
@@ -132,6 +139,7 @@ module tb_apb_regs;
       end
     end
     case (addr)
+      ADDR_READ_COUNT: value = 32'(m_read_count);
       ADDR_FAULT_COUNT: value = 32'(m_fault_count);
       ADDR_FAULT_PC: value = m_fault_pc;
       ADDR_FAULT_STATUS: begin
@@ -145,6 +153,8 @@ module tb_apb_regs;
 
   function automatic void model_reset();
     for (int k = 0; k < NUM_CNT; k++) m_count[k] = '0;
+    m_read_count = '0;
+    m_read_wrapped = 1'b0;
     m_fault_count = '0;
     m_fault_valid = 1'b0;
     m_fault_warp = '0;
@@ -153,19 +163,28 @@ module tb_apb_regs;
   endfunction
 
   // Model step at the clock edge
+  // An access phase acts only when PSEL was high in the cycle before it.
   always @(posedge clk) begin
     bit write_done;
+    logic [WIDTH-1:0] read_total;
     cycle++;
-    write_done = apb.psel && apb.penable && apb.pwrite && apb.pstrb == 4'hF;
+    write_done  = apb.psel && apb.penable && psel_before && apb.pwrite && apb.pstrb == 4'hF;
+    psel_before = apb.psel;
+    if (rst_n && launch_valid === 1'b1) launches_seen++;
     if (!rst_n) model_reset();
     else begin
       if (write_done && apb.paddr == ADDR_COUNTER_CTRL && apb.pwdata[0]) begin
         for (int k = 0; k < NUM_CNT; k++) m_count[k] = '0;
+        m_read_count   = '0;
+        m_read_wrapped = 1'b0;
         clears_seen++;
       end else begin
         m_count[CNT_CYCLE]++;
         if (issue_valid) m_count[CNT_ISSUE]++;
         if (stall_valid) m_count[int'(stall_cause)]++;
+        read_total = m_read_count + WIDTH'($countones(read_valid));
+        if (read_total < m_read_count) m_read_wrapped = 1'b1;
+        m_read_count = read_total;
       end
       if (write_done && apb.paddr == ADDR_FAULT_STATUS && apb.pwdata[0]) begin
         m_fault_count = '0;
@@ -188,13 +207,15 @@ module tb_apb_regs;
 
   // Strobes, driven in the middle of the cycle
   // Exactly one of issue and stall is high in every cycle, reset included,
-  // as the scheduler drives them, and idle warps stall with cause 0.
+  // as the scheduler drives them, and idle warps stall with cause 0. Bank
+  // reads come in random mode only.
   always @(negedge clk) begin
     int pick;
     issue_valid <= 1'b0;
     stall_valid <= 1'b1;
     stall_cause <= 3'(STALL_IDLE);
     fault_valid <= 1'b0;
+    read_valid  <= '0;
     case (drive_mode)
       DRIVE_ISSUE: begin
         issue_valid <= 1'b1;
@@ -202,6 +223,7 @@ module tb_apb_regs;
       end
       DRIVE_STALL: stall_cause <= 3'(drive_cause);
       DRIVE_RANDOM: begin
+        read_valid <= NUM_BANKS'($urandom());
         pick = $urandom_range(NUM_STALL_CAUSES);
         if (pick == NUM_STALL_CAUSES) begin
           issue_valid <= 1'b1;
@@ -243,6 +265,10 @@ module tb_apb_regs;
       reads_checked++;
       if ((rdata & mask) !== (expected & mask))
         report($sformatf("read of %03h gave %08h, model %08h", addr, rdata, expected));
+      if (addr == ADDR_READ_COUNT && m_read_wrapped) begin
+        read_wraps_seen++;
+        m_read_wrapped = 1'b0;
+      end
     end
     apb.stop();
   endtask
@@ -365,7 +391,8 @@ module tb_apb_regs;
     while (cycle < stop) begin
       int pick = $urandom_range(99);
       fault_pct = (pick < 50) ? 90 : 5;
-      if (pick < 60) apb_read(counter_addr($urandom_range(NUM_CNT - 1)), data);
+      if (pick < 50) apb_read(counter_addr($urandom_range(NUM_CNT - 1)), data);
+      else if (pick < 60) apb_read(ADDR_READ_COUNT, data);
       else if (pick < 85) apb_read(fault_regs[$urandom_range(2)], data);
       else if (pick < 89) apb_write(ADDR_COUNTER_CTRL, 32'($urandom_range(1)));
       else if (pick < 92) apb_write(ADDR_FAULT_STATUS, 32'($urandom_range(1)));
@@ -386,9 +413,213 @@ module tb_apb_regs;
     fault_pct = 0;
     apb_read(ADDR_CYCLE_COUNT, data);
     for (int k = 0; k < NUM_CNT; k++) apb_read(counter_addr(k), data);
+    apb_read(ADDR_READ_COUNT, data);
     apb_read(ADDR_FAULT_STATUS, data);
     apb_read(ADDR_FAULT_PC, data);
     apb_read(ADDR_FAULT_COUNT, data);
+  endtask
+
+  // APB pins, set in the middle of a cycle
+  task automatic drive(bit sel, bit enable, bit write = 1'b0, logic [APB_ADDR_W-1:0] addr = '0,
+                       logic [31:0] data = '0);
+    apb.psel = sel;
+    apb.penable = enable;
+    apb.pwrite = write;
+    apb.paddr = addr;
+    apb.pwdata = data;
+    apb.pstrb = write ? 4'hF : 4'h0;
+  endtask
+
+  // Response on the pins a moment after they were set
+  task automatic expect_response(string what, bit ready, bit error, logic [31:0] rdata);
+    #1;
+    if (apb.pready !== ready || apb.pslverr !== error || apb.prdata !== rdata)
+      report($sformatf(
+             "%s: PREADY %b PSLVERR %b PRDATA %08h, expected %b %b %08h",
+             what,
+             apb.pready,
+             apb.pslverr,
+             apb.prdata,
+             ready,
+             error,
+             rdata
+             ));
+  endtask
+
+  task automatic expect_read(logic [APB_ADDR_W-1:0] addr, logic [31:0] value);
+    logic [31:0] data;
+    apb_read(addr, data);
+    if (data !== value)
+      report($sformatf("register %03h reads %08h, expected %08h", addr, data, value));
+  endtask
+
+  // Back-to-back transfers, and transfers that a reset meets
+  // The requester here is not reset with the block, so it holds its access
+  // phase while PREADY is low.
+  task automatic transfer_phase();
+    logic [31:0] expected, mask;
+    logic [31:0] launch_cfg;
+    set_drive(DRIVE_RANDOM);
+    fault_pct  = 0;
+    launch_cfg = (32'd3 << 16) | (32'd1 << 8) | 32'd2;
+
+    // PSEL stays high from a read's access phase into a write's setup phase
+    drive(1'b1, 1'b0, 1'b0, ADDR_CYCLE_COUNT);
+    mid_cycle();
+    drive(1'b1, 1'b1, 1'b0, ADDR_CYCLE_COUNT);
+    void'(model_read(ADDR_CYCLE_COUNT, expected, mask));
+    expect_response("CYCLE_COUNT read before a write", 1'b1, 1'b0, expected);
+    mid_cycle();
+    drive(1'b1, 1'b0, 1'b1, ADDR_POLICY, 32'h1);
+    mid_cycle();
+    drive(1'b1, 1'b1, 1'b1, ADDR_POLICY, 32'h1);
+    expect_response("POLICY write right after a read", 1'b1, 1'b0, '0);
+    mid_cycle();
+    drive(1'b0, 1'b0);
+    if (policy !== 1'b1) report("POLICY write after a read took no effect");
+
+    // A one-cycle reset in the access phase of a POLICY write
+    apb_write(ADDR_POLICY, 32'h0);
+    drive(1'b1, 1'b0, 1'b1, ADDR_POLICY, 32'h1);
+    mid_cycle();
+    rst_n = 1'b0;
+    drive(1'b1, 1'b1, 1'b1, ADDR_POLICY, 32'h1);
+    expect_response("POLICY write held by reset", 1'b0, 1'b0, '0);
+    mid_cycle();
+    rst_n = 1'b1;
+    expect_response("POLICY write after reset", 1'b1, 1'b0, '0);
+    mid_cycle();
+    drive(1'b0, 1'b0);
+    if (policy !== 1'b1) report("POLICY write held by reset took no effect");
+    expect_read(ADDR_POLICY, 32'h1);
+
+    // A three-cycle reset with the setup phases in its first cycle
+    rst_n = 1'b0;
+    drive(1'b1, 1'b0, 1'b1, ADDR_LAUNCH_CFG, launch_cfg);
+    mid_cycle();
+    drive(1'b1, 1'b1, 1'b1, ADDR_LAUNCH_CFG, launch_cfg);
+    expect_response("LAUNCH_CFG write held by reset", 1'b0, 1'b0, '0);
+    mid_cycle();
+    mid_cycle();
+    rst_n = 1'b1;
+    expect_response("LAUNCH_CFG write after reset", 1'b1, 1'b0, '0);
+    mid_cycle();
+    drive(1'b0, 1'b0);
+    expect_read(ADDR_LAUNCH_CFG, launch_cfg);
+
+    rst_n = 1'b0;
+    drive(1'b1, 1'b0, 1'b1, ADDR_LAUNCH_CMD, 32'h1);
+    mid_cycle();
+    drive(1'b1, 1'b1, 1'b1, ADDR_LAUNCH_CMD, 32'h1);
+    mid_cycle();
+    mid_cycle();
+    rst_n = 1'b1;
+    expect_response("LAUNCH_CMD write after reset", 1'b1, 1'b0, '0);
+    launches_expected++;
+    mid_cycle();
+    drive(1'b0, 1'b0);
+    if (launch_valid !== 1'b1) report("no launch after a LAUNCH_CMD write held by reset");
+
+    // A read of ID held by reset
+    drive(1'b1, 1'b0, 1'b0, ADDR_ID);
+    mid_cycle();
+    rst_n = 1'b0;
+    drive(1'b1, 1'b1, 1'b0, ADDR_ID);
+    expect_response("ID read held by reset", 1'b0, 1'b0, '0);
+    mid_cycle();
+    rst_n = 1'b1;
+    expect_response("ID read after reset", 1'b1, 1'b0, BLOCK_ID);
+    mid_cycle();
+    drive(1'b0, 1'b0);
+
+    // The setup phase in the last reset cycle, and CYCLE_COUNT reads zero
+    rst_n = 1'b0;
+    mid_cycle();
+    mid_cycle();
+    drive(1'b1, 1'b0, 1'b0, ADDR_CYCLE_COUNT);
+    mid_cycle();
+    rst_n = 1'b1;
+    drive(1'b1, 1'b1, 1'b0, ADDR_CYCLE_COUNT);
+    expect_response("CYCLE_COUNT read in the first cycle after reset", 1'b1, 1'b0, '0);
+    mid_cycle();
+    drive(1'b0, 1'b0);
+
+    // A reset of both sides drops the write
+    apb_write(ADDR_POLICY, 32'h0);
+    drive(1'b1, 1'b0, 1'b1, ADDR_POLICY, 32'h1);
+    mid_cycle();
+    rst_n = 1'b0;
+    drive(1'b0, 1'b0);
+    mid_cycle();
+    rst_n = 1'b1;
+    mid_cycle();
+    if (policy !== 1'b0) report("POLICY write cut by reset took effect");
+    expect_read(ADDR_POLICY, 32'h0);
+  endtask
+
+  // Access phases that break the protocol
+  // An access phase after a cycle with PSEL low ends in PSLVERR and does
+  // nothing, and one that PENABLE stretches repeats the access. The
+  // protocol checks are off meanwhile, since they fire here by design.
+  task automatic violation_phase();
+    logic [31:0] expected, mask;
+    logic [31:0] data;
+    set_drive(DRIVE_RANDOM);
+    fault_pct = 0;
+    $assertoff(0, u_dut.a_setup_before_access, u_dut.a_stable_in_access);
+
+    // A COUNTER_CTRL write with no setup phase after a LAUNCH_CMD write
+    apb_write(ADDR_LAUNCH_CMD, 32'h1);
+    launches_expected++;
+    for (int i = 0; i < 6; i++) begin
+      drive(1'b0, 1'b0, 1'b1, 12'($urandom()), $urandom());
+      mid_cycle();
+    end
+    drive(1'b0, 1'b0, 1'b1, ADDR_COUNTER_CTRL, 32'h1);
+    mid_cycle();
+    drive(1'b1, 1'b1, 1'b1, ADDR_COUNTER_CTRL, 32'h1);
+    expect_response("COUNTER_CTRL write without setup", 1'b1, 1'b1, '0);
+    mid_cycle();
+    drive(1'b0, 1'b0);
+    apb_read(ADDR_CYCLE_COUNT, data);
+    if (data < 32'd8) report($sformatf("CYCLE_COUNT reads %0d after a refused clear", data));
+
+    // Reads with no setup phase, unmapped and mapped
+    apb_read(ADDR_FAULT_COUNT, data);
+    mid_cycle();
+    mid_cycle();
+    drive(1'b1, 1'b1, 1'b0, 12'h00C);
+    expect_response("unmapped read without setup", 1'b1, 1'b1, '0);
+    mid_cycle();
+    drive(1'b0, 1'b0);
+    mid_cycle();
+    drive(1'b1, 1'b1, 1'b0, ADDR_ID);
+    expect_response("ID read without setup", 1'b1, 1'b1, '0);
+    mid_cycle();
+    drive(1'b0, 1'b0);
+
+    // PENABLE held for a second cycle repeats the read and then the write
+    drive(1'b1, 1'b0, 1'b0, ADDR_CYCLE_COUNT);
+    for (int i = 0; i < 3; i++) begin
+      mid_cycle();
+      drive(1'b1, 1'b1, 1'b0, ADDR_CYCLE_COUNT);
+      void'(model_read(ADDR_CYCLE_COUNT, expected, mask));
+      expect_response("CYCLE_COUNT read held by PENABLE", 1'b1, 1'b0, expected);
+    end
+    mid_cycle();
+    drive(1'b1, 1'b0, 1'b1, ADDR_FAULT_STATUS, 32'h1);
+    mid_cycle();
+    drive(1'b1, 1'b1, 1'b1, ADDR_FAULT_STATUS, 32'h1);
+    expect_response("FAULT_STATUS clear", 1'b1, 1'b0, '0);
+    mid_cycle();
+    drive(1'b1, 1'b1, 1'b1, ADDR_FAULT_STATUS, 32'h1);
+    expect_response("FAULT_STATUS clear held by PENABLE", 1'b1, 1'b0, '0);
+    mid_cycle();
+    drive(1'b0, 1'b0);
+    apb_read(ADDR_FAULT_COUNT, data);
+
+    $asserton(0, u_dut.a_setup_before_access, u_dut.a_stable_in_access);
+    mid_cycle();
   endtask
 
   always @(posedge clk) check.watchdog(int'(cycle), WATCHDOG_CYCLES);
@@ -399,6 +630,10 @@ module tb_apb_regs;
     cycle = 0;
     reads_checked = 0;
     clears_seen = 0;
+    read_wraps_seen = 0;
+    launches_expected = 0;
+    launches_seen = 0;
+    psel_before = 1'b0;
     saturated_faults = 0;
     for (int k = 0; k < NUM_CNT; k++) wraps_seen[k] = 0;
     drive_mode  = DRIVE_IDLE;
@@ -424,6 +659,9 @@ module tb_apb_regs;
     saturation_phase();
     random_phase(RANDOM_CYCLES);
     reset_phase();
+    transfer_phase();
+    violation_phase();
+    random_phase(RANDOM_CYCLES / 4);
     wrap_phase();
 
     $display(
@@ -434,6 +672,9 @@ module tb_apb_regs;
         report($sformatf("%s was never read across its wrap", counter_name(k)));
     end
     if (saturated_faults < SPAN) report("FAULT_COUNT was not driven far past its top value");
+    if (read_wraps_seen == 0) report("READ_COUNT was never read across its wrap");
+    if (launches_seen != launches_expected)
+      report($sformatf("%0d launches came out, %0d expected", launches_seen, launches_expected));
     check.finish();
   end
 
@@ -441,9 +682,6 @@ module tb_apb_regs;
   a_pready_outside_reset :
   assert property (@(posedge clk) apb.pready === rst_n)
   else report("PREADY does not follow reset");
-  a_no_launch :
-  assert property (@(posedge clk) disable iff (!rst_n) launch_valid === 1'b0)
-  else report("a launch came out with no LAUNCH_CMD write");
   a_read_data_known :
   assert property (@(posedge clk) disable iff (!rst_n) apb.psel && apb.penable |-> !$isunknown(
       apb.prdata
