@@ -1420,7 +1420,9 @@ micro-op in flight. It clears the counters, the fault and launch status and
 the policy, and leaves register contents undefined. A reset can come in any
 cycle, in the middle of traffic included.
 
-In the first cycle after reset an APB access is accepted. A fill is not taken
+In the first cycle after reset an APB access is accepted, also when its
+setup phase fell in reset, and a transfer whose access phase reset held with
+``o_pready`` low completes there with the outcome of its own address. A fill is not taken
 in that cycle, because no warp is active and every ``o_uop_ready`` bit is
 low. The result inputs must be idle.
 
