@@ -9,6 +9,20 @@ package cws_tb_pkg;
   // The reset test compares against this value, not the RTL's constant.
   localparam logic [31:0] SPEC_BLOCK_ID = 32'h4357_5311;
 
+  // One transfer of the APB sequence driver, with what the slave returned
+  typedef struct {
+    bit                    write;
+    logic [APB_ADDR_W-1:0] addr;
+    logic [31:0]           wdata;
+    logic [3:0]            strb;
+    logic [2:0]            prot;
+    int                    idle;
+    int                    waits;
+    logic [31:0]           rdata;
+    logic                  err;
+    longint                access_cycle;
+  } apb_transfer_t;
+
   // MMA micro-ops of one whole MMA, one a slice of D
   localparam int MMA_SLICE_COUNT = NUM_LANES / 16;
 

@@ -766,11 +766,14 @@ module tb_top;
   endtask
 
   // Reset of the block and every model with it
-  task automatic do_reset(int cycles);
+  // With keep_bus set the APB pins are left to a driver running alongside.
+  task automatic do_reset(int cycles, bit keep_bus = 0);
     @(negedge clk);
     rst_n <= 1'b0;
-    psel <= 1'b0;
-    penable <= 1'b0;
+    if (!keep_bus) begin
+      psel <= 1'b0;
+      penable <= 1'b0;
+    end
     repeat (cycles) @(negedge clk);
     model.reset();
     fe.reset();
@@ -812,6 +815,75 @@ module tb_top;
     @(negedge clk);
     psel <= 1'b0;
     penable <= 1'b0;
+  endtask
+
+  // APB sequence with PSEL held high from one transfer to the next
+  // A transfer returns PSEL low for its idle cycles before the setup phase.
+  // With a generator given, the other pins change in every idle cycle.
+  localparam int APB_WAIT_LIMIT = 16;
+  int apb_sequence_done;
+
+  task automatic apb_sequence(ref apb_transfer_t seq[$], input cws_rng noise = null);
+    apb_sequence_done = 0;
+    foreach (seq[i]) begin
+      for (int k = 0; k < seq[i].idle; k++) begin
+        @(negedge clk);
+        psel <= 1'b0;
+        penable <= 1'b0;
+        if (noise != null) apb_noise(noise, seq[i].addr, (i > 0) ? seq[i-1].addr : seq[i].addr);
+      end
+      @(negedge clk);
+      psel <= 1'b1;
+      penable <= 1'b0;
+      pwrite <= seq[i].write;
+      paddr <= seq[i].addr;
+      pwdata <= seq[i].wdata;
+      pstrb <= seq[i].strb;
+      pprot <= seq[i].prot;
+      @(negedge clk);
+      penable <= 1'b1;
+      seq[i].waits = 0;
+      forever begin
+        #1;
+        if (pready === 1'b1 || seq[i].waits >= APB_WAIT_LIMIT) break;
+        seq[i].waits++;
+        @(negedge clk);
+      end
+      seq[i].rdata = prdata;
+      seq[i].err = pslverr;
+      seq[i].access_cycle = cycle;
+      apb_sequence_done = i + 1;
+    end
+    @(negedge clk);
+    psel <= 1'b0;
+    penable <= 1'b0;
+  endtask
+
+  // Pins of one idle cycle: a neighbour of the next or the last address, a
+  // register with side effects, or any address
+  task automatic apb_noise(cws_rng r, logic [APB_ADDR_W-1:0] next, logic [APB_ADDR_W-1:0] last);
+    logic [APB_ADDR_W-1:0] side_effects[5] = '{
+        ADDR_LAUNCH_CMD,
+        ADDR_COUNTER_CTRL,
+        ADDR_FAULT_STATUS,
+        ADDR_LAUNCH_ERR,
+        ADDR_POLICY
+    };
+    logic [APB_ADDR_W-1:0] pick;
+    case (r.range(0, 6))
+      0: pick = next + 12'd4;
+      1: pick = next - 12'd4;
+      2: pick = next ^ APB_ADDR_W'(r.range(1, 3));
+      3: pick = next;
+      4: pick = last;
+      5: pick = side_effects[r.range(0, 4)];
+      default: pick = APB_ADDR_W'(r.next());
+    endcase
+    paddr <= pick;
+    pwrite <= r.percent(60);
+    pstrb <= r.percent(50) ? 4'hF : 4'(r.next());
+    pwdata <= r.percent(40) ? 32'h1 : r.next();
+    pprot <= 3'(r.next());
   endtask
 
   task automatic apb_write(logic [APB_ADDR_W-1:0] addr, logic [31:0] data, logic [3:0] strb = 4'hF,
@@ -1051,6 +1123,7 @@ module tb_top;
   `include "cws_tb_status_tests.svh"
   `include "cws_tb_mma_tests.svh"
   `include "cws_tb_caps_tests.svh"
+  `include "cws_tb_apb_tests.svh"
 `ifdef CWS_TB_ATTACHED
   `include "cws_tb_attach_tests.svh"
 `endif
