@@ -1051,6 +1051,7 @@ module tb_top;
   `include "cws_tb_status_tests.svh"
   `include "cws_tb_mma_tests.svh"
   `include "cws_tb_caps_tests.svh"
+  `include "cws_tb_bank_tests.svh"
 `ifdef CWS_TB_ATTACHED
   `include "cws_tb_attach_tests.svh"
 `endif
