@@ -15,7 +15,10 @@ control micro-ops toward the shared collector cap, found rows 42 to 49, and
 the fix that was built holds control micro-ops at issue instead. A review of
 that fix, which then held a control micro-op behind any older micro-op of
 its warp, found rows 50 to 53. The wait at issue was then narrowed to SFU,
-LSU and MMA micro-ops, so that code without them keeps its timing.
+LSU and MMA micro-ops, so that code without them keeps its timing. A review
+of two timing repairs, the bank arbiter's compare a cycle early and the APB
+address decode into registers, found rows 54 to 59 before their RTL was
+written.
 
 The last column names the test or run that covers each case. A row marked
 not tested has no test of its own.
@@ -496,6 +499,81 @@ not tested has no test of its own.
      - Both places name the exception, the architecture names the second
        entry's own term, and the example gives each build's EXIT.
      - The scheduler's assertion on control issue
+   * - 54
+     - The early compare's grant had no urgent term. Taken literally, a bank
+       whose drain is urgent still grants its oldest reader, so a stream of
+       reads can keep the buffer from draining. With the urgent gate but
+       the kept requests taken before it, a refused older reader stops
+       blocking, and the next cycle grants one bank to two collectors.
+     - high
+     - A grant is the request without the registered bit, in a bank whose
+       drain is not urgent, and the kept requests follow the real grants,
+       so a refused request keeps blocking the younger ones. Assertions in
+       the arbiter: no grant while urgent, a refused request stays kept and
+       registered, and the registered bits equal the compare of the
+       registered requests and ages.
+     - ``bank_urgent_drain_reads`` and ``load_under_alu_stream_one_bank``,
+       both builds, and the proofs ``collector`` and ``bank_arbiter.prove``
+       (the equality by induction), with ``bank_arbiter.cover`` reaching an
+       urgent cycle with two requesters
+   * - 55
+     - A plan that loaded the APB select only in setup phases, and the
+       error select in reset, ended a transfer in ``PSLVERR`` when a reset
+       held its access phase or when its setup phase fell in reset before
+       the last reset cycle, though the specification allows the error for
+       four cases only.
+     - medium
+     - The select registers load the decode of the pins in every cycle with
+       ``PSEL`` high, in reset as well, and the select of no register
+       otherwise. The interface specification's Reset section states that
+       a transfer set up or held in reset completes in the first cycle
+       after reset.
+     - ``apb_setup_in_last_reset_cycle``, both builds, and the APB unit
+       testbench's cases of a one-cycle and a three-cycle reset in a
+       transfer, a setup in the last reset cycle and a reset of both sides
+   * - 56
+     - The outcome of an access phase with no setup phase before it was not
+       stated, and with a select loaded only in setup phases it would act
+       on the last transfer's address.
+     - low
+     - The interface specification states that such an access ends in
+       ``PSLVERR`` with no effect, and the select of no register is loaded
+       in every cycle with ``PSEL`` low.
+     - The APB unit testbench's accesses without a setup phase (a
+       ``COUNTER_CTRL`` write, an unmapped read and an ID read) and
+       ``PENABLE`` held for extra cycles
+   * - 57
+     - Nothing checked that the two repairs change nothing at the ports.
+       The specification fixes the dispatch cycle only with no conflict, so
+       a one-cycle slip under bank conflicts would pass the model checks.
+     - low
+     - The arbiter asserts that its registered bits equal the compare they
+       replace, and a checker bound into the top asserts that each slot's
+       grant equals the one of the old row and collector number. The APB
+       block asserts in every access phase that its registered selects
+       equal the decode of the present pins. A proof that the old and new
+       collectors and arbiter have equal outputs at the proof size was run
+       once and passed. It is not kept, because it needs the old RTL.
+     - The proofs ``collector`` and ``read_order`` carry both arbiter
+       equalities by induction. The APB assertion runs in every top-level
+       test. ``bank_*`` and ``apb_*`` give the same dispatch signatures and
+       results before and after the repairs.
+   * - 58
+     - The proof size has two collectors, so it never reaches three readers
+       of one bank or an issue that meets two older readers.
+     - low
+     - A proof of the arbiter alone at the layout size (eight collectors,
+       four banks) keeps its own consistent requests and ages, and cover
+       points ask for the hard cases in simulation.
+     - ``bank_arbiter.prove`` and ``bank_arbiter.cover``, and
+       ``bank_one_bank_all_collectors`` and ``bank_two_rows_one_collector``,
+       both builds
+   * - 59
+     - "An assertion checks in every cycle" fails from a random initial
+       state before the first reset edge.
+     - low
+     - Every new assertion is disabled in reset.
+     - Every top-level test, which starts from a random initial state
 
 Load-store unit
 ---------------
