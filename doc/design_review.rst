@@ -556,8 +556,9 @@ not tested has no test of its own.
        once and passed. It is not kept, because it needs the old RTL.
      - The proofs ``collector`` and ``read_order`` carry both arbiter
        equalities by induction. The APB assertion runs in every top-level
-       test. ``bank_*`` and ``apb_*`` give the same dispatch signatures and
-       results before and after the repairs.
+       test. The five ``bank_*`` runs of each build print the same dispatch
+       signatures before and after the repairs, and the ``apb_*`` tests
+       pass on both.
    * - 58
      - The proof size has two collectors, so it never reaches three readers
        of one bank or an issue that meets two older readers.
