@@ -26,8 +26,14 @@ Since release 1.1 the issue stage holds a control micro-op at issue, not in
 a collector, while its warp has an SFU, LSU or MMA micro-op in a collector
 or, for a BAR (and an EXIT in the barrier build), LSU results outstanding,
 so that stores behind a refusing port or slow memory no longer fill every
-collector. The ID register is unchanged. The figures below were measured
-on this tree.
+collector. Two timing repairs followed. The bank arbiter registers its
+oldest-first compare a cycle ahead and grants each collector by its own
+bit, and the APB block decodes the address into select registers and keeps
+its counters' read values in registers. Nothing changed at the ports but
+two cases the interface specification now states: an access phase with
+no setup phase before it ends with `PSLVERR`, and a transfer set up or
+held in reset completes in the first cycle after reset. The ID register is
+unchanged. The figures below were measured on this tree.
 
 The release misses some of its targets, among them the 10% setup margin of
 full-size synthesis for the issue stage and the load-store unit (see Known
@@ -299,29 +305,29 @@ the barrier build.
 | Attached build: micro-ops per cycle in total on one MMA pair for every two independent two-source ALU micro-ops, 16 warps, 20,000 cycles | at least 0.85 | 0.991 and 0.994 | `make test` (`perf_mma_alu_mix`) |
 | ALU issue rate while the SFU and LSU keep their readies low, with both caps reached | none | 0.631 and 0.631 | `make test` (`var_ports_stalled_caps`) |
 | ALU micro-ops that other warps issue in 400 cycles while stores and the control micro-ops behind them wait for a refusing LSU port, or for slow completions with BARs or EXITs | none (the tests ask for 200) | 338 of 440, 320 of 320 (BAR) and 320 of 320 (EXIT) in both builds | `make test` (`caps_ctrl_behind_refused_lsu`, `caps_bar_behind_slow_stores`, `caps_exit_behind_slow_stores`) |
-| Line and branch coverage of the RTL, per build, and the test plan's cover points | 90% each, every cover point hit | stack 99.6% of 1,495 lines and 99.7% of 370 branches, barrier 100.0% of 1,600 lines and 402 branches, and all 73 and 78 cover points hit | `make coverage` |
-| Formal proofs, issue stage and load-store unit at the proof size, MMA unit at 16 lanes | all pass | 45 of 45: 23 issue-stage proofs (17 by induction, 5 bounded, 1 cover), 12 load-store unit proofs (4 by induction, 3 bounded, 5 covers) and 10 MMA unit proofs (4 by induction, 2 bounded, 4 covers) | `make formal` |
+| Line and branch coverage of the RTL, per build, and the test plan's cover points | 90% each, every cover point hit | stack 99.6% of 1,529 lines and 99.8% of 412 branches, barrier 100.0% of 1,634 lines and 444 branches, and all 78 and 83 cover points hit | `make coverage` |
+| Formal proofs, issue stage and load-store unit at the proof size (the bank arbiter's proof at the layout size), MMA unit at 16 lanes | all pass | 48 of 48: 26 issue-stage proofs (18 by induction, 5 bounded, 3 covers), 12 load-store unit proofs (4 by induction, 3 bounded, 5 covers) and 10 MMA unit proofs (4 by induction, 2 bounded, 4 covers) | `make formal` |
 | Read-order proof against its two planted bugs, and the load-store unit's MSHR and fill proofs against theirs | each bug fails its proof | all four caught: p01 and p02 fail `read_order.trace` (395 s and 876 s on a loaded machine), p03 and p04 fail `lsu_mshr.trace` and `lsu_fill.trace` | `make proof-strength` |
-| Mutants, of 90 (56 in the issue stage, 26 in the load-store unit, 8 in the MMA unit) | each caught or proved equivalent, at most two waived | 89 caught, m73 waived (see Known issues), in the runs of each row's test | `make mutants` |
-| Full-size synthesis, worst setup slack at 400 MHz, slow corner | at least 250 ps (10% of the period) | stack +109.2 ps with 439,323 cells, barrier +132.4 ps with 570,737 cells, netlists built for 2,150 ps (missed, see Known issues) | `make synth`, `make synth DIVERGENCE=barrier` |
-| Layout at 8 warps and 16 lanes, whole block: routed nets, router DRC | all routed, 0 violations | stack 317,486 of 317,486 routed, barrier 341,012 of 341,012 routed, 0 violations in both | `make pnr`, `make pnr DIVERGENCE=barrier` |
-| Layout setup slack, slow (WC) and fast (BC) corners | 0 or more | stack +379.5 ps and +912.4 ps, barrier +362.3 ps and +947.4 ps | `make pnr`, `make pnr DIVERGENCE=barrier` |
-| Layout hold slack, slow (WC) and fast (BC) corners | 0 or more | stack +44.2 ps and +8.6 ps, barrier +38.6 ps and +7.6 ps | `make pnr`, `make pnr DIVERGENCE=barrier` |
-| Neighbour clock latency in the layout constraints against the smallest clock insertion delay | at most the insertion delay | 150 ps against 190.2 ps (stack) and 198.5 ps (barrier), both at the fast corner | `make pnr`, `make pnr DIVERGENCE=barrier` |
+| Mutants, of 100 (66 in the issue stage, 26 in the load-store unit, 8 in the MMA unit) | each caught or proved equivalent, at most two waived | 99 caught, m73 waived (see Known issues), in the runs of each row's test | `make mutants` |
+| Full-size synthesis, worst setup slack at 400 MHz, slow corner | at least 250 ps (10% of the period) | stack +236.0 ps with 436,498 cells and 84,894 um², barrier +247.0 ps with 560,311 cells and 103,225 um², netlists built for 2,150 ps (missed, see Known issues) | `make synth`, `make synth DIVERGENCE=barrier` |
+| Layout at 8 warps and 16 lanes, whole block: routed nets, router DRC | all routed, 0 violations | stack 338,341 of 338,341 routed, barrier 352,615 of 352,615 routed, 0 violations in both | `make pnr`, `make pnr DIVERGENCE=barrier` |
+| Layout setup slack, slow (WC) and fast (BC) corners | 0 or more | stack +444.8 ps and +1,075.3 ps, barrier +394.3 ps and +985.4 ps | `make pnr`, `make pnr DIVERGENCE=barrier` |
+| Layout hold slack, slow (WC) and fast (BC) corners | 0 or more | stack +43.6 ps and +9.2 ps, barrier +43.7 ps and +8.4 ps | `make pnr`, `make pnr DIVERGENCE=barrier` |
+| Neighbour clock latency in the layout constraints against the smallest clock insertion delay | at most the insertion delay | 150 ps against 243.3 ps (stack) and 228.0 ps (barrier), both at the fast corner | `make pnr`, `make pnr DIVERGENCE=barrier` |
 | Synthesized netlists at the layout and full size, and the routed layout netlist, equal to the RTL | proved | all six proved (both builds at the layout and full size, and both routed layouts) | `make equivalence`, `make equivalence DIVERGENCE=barrier` |
 | Synthesized layout-size netlist runs a top-level test, and leaves reset from unknown state with every control output known | pass | both builds pass (`smoke`, and the reset check, which also checks the MMA port's valid and result ready) | `make gatesim`, `make gatesim DIVERGENCE=barrier` |
 
 The layout constraints take a separate 20 ps hold uncertainty and model the
 neighbouring blocks' clock latency as 150 ps on every port. The layout-size
-netlists have 237,525 cells (stack build) and 262,012 cells (barrier build),
+netlists have 234,407 cells (stack build) and 259,991 cells (barrier build),
 macros included. Each holds the 32 `fakeram7_128x64` macros of the
 register-file banks and no other macro, since the barrier build now keeps
 its pcs and barrier masks in flops, so both builds lay out from the same
-macro list. The routed layouts hold 310,595 cells (stack) and 334,121 cells
-(barrier) besides fill, decap and tap cells, of which 27,844 and 29,084
-are hold buffers. The clock insertion delay is 190.2 ps to 240.5 ps at the
-fast corner and 328.3 ps to 390.4 ps at the slow corner in the stack build,
-and 198.5 ps to 244.3 ps and 339.3 ps to 399.8 ps in the barrier build.
+macro list. The routed layouts hold 331,463 cells (stack) and 345,722 cells
+(barrier) besides fill, decap and tap cells, of which 51,111 and 38,333
+are hold buffers. The clock insertion delay is 243.3 ps to 287.9 ps at the
+fast corner and 391.7 ps to 455.6 ps at the slow corner in the stack build,
+and 228.0 ps to 274.7 ps and 371.2 ps to 435.4 ps in the barrier build.
 The equivalence checks compare the register-file macros at their pins only,
 and they let the RTL's registers start in whatever state matches the
 netlist, so the netlists' behaviour out of reset rests on the gate-level
@@ -386,18 +392,18 @@ prove.
 
 ## Known issues
 
-- Full-size synthesis keeps +109.2 ps (stack, `make synth`) and
-  +132.4 ps (barrier, `make synth DIVERGENCE=barrier`) of setup slack,
-  short of the 250 ps margin, with the netlists built for 2,150 ps. In both
-  builds the worst path runs from a collector's age register to a
-  register-file bank macro's address. The issue pick keeps +361.8 ps
-  (stack) and +425.5 ps (barrier). The figures move by tens of picoseconds
-  with small changes. Release 1.1 gave +166.4 ps and +225.0 ps, and
-  intermediate versions of the present change gave between +29.1 ps and
-  +92.2 ps (stack) and between -4.1 ps and +194.9 ps (barrier). Release 1.0
-  gave +208.8 ps and +166.4 ps built for 2,150 ps. Two attempts at
-  pipelining the long paths were not taken in. The routed layouts meet
-  setup at both corners.
+- Full-size synthesis keeps +236.0 ps (stack, `make synth`) and +247.0 ps
+  (barrier, `make synth DIVERGENCE=barrier`) of setup slack, short of the
+  250 ps margin, with the netlists built for 2,150 ps. In the stack build
+  the worst path runs from the result queue's head through dispatch's pick
+  into the SFU port register, and in the barrier build from a micro-op
+  buffer's head through the issue pick into a collector's request row. The
+  paths from the collectors' requests to the register-file macros keep
+  +582 ps or more in both builds, and every path from an input port keeps
+  +324 ps or more. The
+  synthesis moves a path's slack by tens of picoseconds, and at times by
+  over a hundred, with changes elsewhere in the block. The routed layouts
+  meet setup at both corners.
 - The read-order proof covers the operand path below the warp table with two
   warps and registers R0 to R6, and the data bit 0 of each lane only, which
   is exact for the property but leaves launch, exit and faults to the tests.
@@ -434,8 +440,8 @@ prove.
 - Five of the load-store unit's mutants (m54, m55, m60, m61 and m66) are
   caught only by the testbench's watchdog or an RTL assertion, not by a
   port check of the reference model.
-- Synthesis at the layout size gives 237,525 cells for the stack build
-  and 262,012 for the barrier build, more than twice the estimate of about
+- Synthesis at the layout size gives 234,407 cells for the stack build
+  and 259,991 for the barrier build, more than twice the estimate of about
   110,000 in the Cuyuni-WS design review. The router still takes the whole
   block at that size, so the layout is not split.
 - The synthesis timing uses estimated wires and an ideal clock. Hold is
@@ -509,6 +515,20 @@ prove.
   `MERGES` counts do not hold, so it fails and is listed in
   `dv/tests/known_issues.txt`. The bound itself is asserted in the RTL and
   checked by the testbench's monitor in every load-store unit test.
+- The MMA unit's APB block loads its address decode only in setup phases
+  and loads the error select in reset. A reset that holds an access phase,
+  or a setup phase in reset before its last cycle, therefore ends the
+  transfer with `PSLVERR`, and an access phase without a setup phase acts
+  on the last setup phase's decode. The issue stage's block loads its
+  select in every cycle with `PSEL` high instead. The load-store unit's
+  block decodes in the access phase and has neither fault.
+- The interface specification leaves some APB cases open: the reset values
+  of the launch descriptor registers, `PRDATA` on an erroring read or
+  outside a read, a non-zero `PSTRB` on a read, and `PENABLE` high while
+  `PSEL` is low. The tests neither drive nor check them.
+- The testbench's SFU and LSU port models order warps with the simulator's
+  own random generator, so a test with variable latency runs differently
+  under the two simulators and under different Verilator seeds.
 - The MMA unit's mutant m73 survives and is waived in
   `mutants/waivers.txt`. The waiver rests on an argument from the
   sequencer's pass order, not on an equivalence run.
