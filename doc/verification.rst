@@ -386,6 +386,51 @@ Where a test needs another program in the barrier build, the table says so.
        writeback. Each load result must be used within 64 cycles of its
        return.
      - listed
+   * - ``bank_one_bank_all_collectors``
+     - All 16 warps read two or three rows of one bank in every micro-op,
+       so all eight collectors wait on that bank. In a second phase
+       micro-ops that read only the other banks or R255 are mixed in, and
+       they should leave at issue + 3 while the readers of the busy bank
+       wait. The run must have a cycle with every collector on one bank, an
+       issue into a collector freed in that cycle and a dispatch at
+       issue + 3.
+
+       In this test and the next three every warp has 32 registers, so
+       every bank holds eight rows of it, and every dispatch is checked
+       against an oldest-first bound. A micro-op leaves no earlier than
+       issue + 2 plus its reads of one bank, and no later than issue + 2
+       plus the reads of older micro-ops still in collectors on its banks,
+       its own reads and the cycles in which a bank's drain may be urgent,
+       with one more cycle for each older dispatch, writeback slot taken
+       ahead of it, short write credit or busy port. Dispatches within 128
+       cycles of a variable-latency result write into a bank they use are
+       not timed, because that write's cycle cannot be seen at the ports.
+       At the end READ_COUNT must lie between the reads with every reuse
+       copy lost and with every possible one used. Each test prints a
+       dispatch signature, a hash of the cycle, unit, warp and pc of every
+       dispatch, so that runs on two trees can be compared.
+     - 57, 58
+   * - ``bank_two_rows_one_collector``
+     - Warps 0 to 5 read two rows of the busy bank and one register of
+       another bank in every micro-op, with the pair in every pair of source
+       positions. Warps 6 to 15 read one or two rows of the busy bank. Some
+       micro-op's second read of the bank must have a younger reader of
+       that bank waiting behind it.
+     - 57, 58
+   * - ``bank_urgent_drain_reads``
+     - Warps 0 to 5 run if/else regions whose paths write every row of the
+       busy bank with half the lanes and then read the merged rows back.
+       Warps 6 to 15 keep the bank's RAM busy with reads, so the partial
+       writes drain only once the drain is urgent. Some read of the busy
+       bank must be held past its bound by a drain.
+     - 54, 57
+   * - ``bank_pressure_random``
+     - Seeded programs on 16 warps, with three quarters of the sources and
+       half the results in one or two banks drawn by the seed, reuse flags,
+       R255 sources, loads, stores, SFU work and short divergent regions.
+       SFU and LSU readiness and latency, fill gaps and the policy are
+       drawn by the seed too. Seeds 1 and 2.
+     - 57
    * - ``lsu_long_backpressure``
      - LSU ready held low for 3,000 cycles with loads, stores, ALU and FMA
        work on eight warps.
@@ -455,6 +500,48 @@ Where a test needs another program in the barrier build, the table says so.
        read-back, STALL_COUNT[1] at a barrier, counter clear timing and the
        sum rule.
      -
+   * - ``apb_back_to_back``
+     - Transfers with PSEL held high from each access phase into the next
+       setup phase, over every register class: read-only and unmapped words,
+       unaligned addresses and partial strobes, refused launches and
+       LAUNCH_ERR, the fault registers and their clear, and counter reads
+       and clears. Then 600 random transfers, and launches into held warps,
+       each checked by the transfers right behind it. Every transfer must
+       end without wait states, with PSLVERR where the register image
+       expects it and the value the image gives. Seeds 1 and 2.
+     - 57
+   * - ``apb_idle_address_noise``
+     - One plan of transfers (every writable register written and read
+       back, the word after it read, and 400 random transfers with one to
+       four idle cycles between them) runs first over a quiet bus and then
+       with PSEL low and the other pins changing at random in every idle
+       cycle, the address often next to the coming or the last one or on a
+       register with side effects. Launches into held warps follow with the
+       same noise. Both runs are checked against the register image. Seeds
+       1 and 2.
+     - 56, 57
+   * - ``apb_setup_in_last_reset_cycle``
+     - Transfers whose first setup phase falls in the last cycle of a reset
+       of one to four cycles, on an idle block and in the middle of traffic:
+       reads of the reset values (CYCLE_COUNT reads 0 in the first cycle
+       after reset), writes read back, a counter clear and a write that
+       ends in PSLVERR. Then access phases that a reset of one to three
+       cycles holds to its end (a LAUNCH_CMD write with a launchable
+       descriptor, a POLICY write and a counter read). PREADY must stay low
+       in them, and afterwards no warp may be launched and no register
+       written.
+     - 55, 57
+   * - ``apb_counter_clear_timing``
+     - Counter reads and clears checked against their access cycle. On an
+       idle block every counter must read exactly, across back-to-back
+       clears, clears with partial strobes or an unaligned address (which
+       end in PSLVERR and clear nothing) and a write of 0. With two warps
+       issuing, ISSUE_COUNT must read exactly and READ_COUNT within the
+       reads that can fall between clear and read, and at least one clear
+       and one ISSUE_COUNT read must fall in a cycle with an issue. Then
+       accepted and refused launches and LAUNCH_ERR clears, each read by
+       the next transfer.
+     - 57
    * - ``stall_causes``
      - Stall-cause attribution. In each phase one cause holds in every
        cycle, the counters are cleared and all eight are read, so the
@@ -902,6 +989,45 @@ The tests named below are the ones that hit each point at the listed seeds.
   read 2 or more since the last clear (``fault_count_and_clear``,
   ``stack_overflow_fault``).
 
+The bank checks of the four ``bank_`` tests raise five more points, which
+run in both builds and are hit only by those tests. The hit counts are those
+of the last coverage run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 36 12 22
+
+   * - Cover point
+     - Counts
+     - Hits (stack, barrier)
+     - Tests
+   * - ``c_bank_every_collector_one_bank``
+     - A cycle in which all eight collectors hold micro-ops that read one
+       bank
+     - 3,613 and 3,382
+     - all four
+   * - ``c_bank_issue_into_freed_collector``
+     - An issue into a collector freed by a dispatch in the same cycle,
+       after a cycle with every collector busy
+     - 3,654 and 3,460
+     - all four
+   * - ``c_bank_exact_beside_conflicts``
+     - A dispatch at issue + 3 while at least four older collectors read
+       other banks
+     - 37 and 35
+     - ``bank_one_bank_all_collectors``, ``bank_urgent_drain_reads``,
+       ``bank_pressure_random``
+   * - ``c_bank_second_row_younger_behind``
+     - A micro-op's second read of one bank with a younger reader of that
+       bank waiting behind it
+     - 6,005 and 6,039
+     - all four
+   * - ``c_bank_read_held_by_drain``
+     - A dispatch later than its bound counted without urgent drains, so a
+       drain must have refused its reads
+     - 75 and 117
+     - all four, most of them (70 and 111) ``bank_urgent_drain_reads``
+
 The points above are those of the stack build. The barrier build has the
 same points except the four of the reconvergence stack
 (``c_fault_stack_over``, ``c_fault_stack_under``, ``c_fault_orphan_sync``
@@ -939,6 +1065,9 @@ tests as above, apart from the stack tests, except that
 * ``c_barrier_arrival_groups`` counts a warp that arrives at its CTA barrier
   with threads that reached BAR in more than one group
   (``cta_barrier_diverged``).
+
+With these, the stack build has 78 cover points in all and the barrier
+build 83.
 
 The specification gives the cycles that count as cause 5 (pipeline).
 ``stall_causes`` checks it only as bounded (0 in every steady phase and at
@@ -997,7 +1126,7 @@ at seed 1. In the busy phase of ``stall_causes`` cause 5 counted 232 cycles
 against 680 issues, and cause 4 none.
 
 ``make coverage`` measures each build over its own list and the unit
-testbenches that belong to it. The last run gave 99.6% of lines and 99.7% of
+testbenches that belong to it. The last run gave 99.6% of lines and 99.8% of
 branches in the stack build and 100.0% of both in the barrier build, and
 every cover point of each build was hit. The stack build's only miss is a
 stack pop that runs past the bottom, which the stack proof shows to be
@@ -1066,6 +1195,16 @@ wrap. In every cycle of the two limit tests, each warp's SFU and LSU
 micro-ops issued, and its dispatches offered, less its results taken, must
 be at most 63.
 
+The unit testbench ``tb_apb_regs`` gained cases with the APB select
+registers. It runs back-to-back transfers with PSEL held high between them,
+resets of one and three cycles inside a transfer, a setup phase in the last
+reset cycle, and a reset of both the requester and the block that drops a
+write. Access phases without a setup phase (a COUNTER_CTRL write, an
+unmapped read and an ID read) must end in PSLVERR and have no effect, and
+PENABLE held high for extra cycles repeats the read and then the write. Its
+model counts READ_COUNT from random bank reads, and the count is read across
+its wrap.
+
 ``perf_divergent`` and ``lsu_limit_held_at_issue`` were added, and
 ``sfu_lsu_outstanding_limit`` rewritten, when the outstanding limit moved to
 issue. Both lists were then run under Verilator at their seeds and every test
@@ -1083,16 +1222,23 @@ simulator a long test such as ``perf_alu`` or ``perf_divergent`` takes about
 12 GB of memory. The barrier build's top-level list has been run under the simulator
 only for its first test.
 
+The ``apb_`` and ``bank_`` tests came with the registered bank compare and
+the APB select registers. On the present tree ``make test`` passed 337 runs
+with two known issues, and each of the new tests passed in both builds at
+the seeds of the lists.
+
 Formal proofs
 -------------
 
-The proofs run under SymbiYosys at the proof size (4 warps, 4 lanes, 2 banks,
-2 collectors, 16 bank rows). Each one is a property module in ``formal/``
+The proofs run under SymbiYosys, most of them at the proof size (4 warps,
+4 lanes, 2 banks, 2 collectors, 16 bank rows) and those of the bank arbiter
+alone and of the matrix-multiply-accumulate unit at the layout size. Each one is a property module in ``formal/``
 that instantiates the units under proof, constrains their free inputs to the
 rules of the interface specification and asserts the property. Every
 property is also written as a concurrent assertion in a checker that is bound
-into the design (``cws_sva_bind.sv``), so every top-level test checks it at
-full size. ``make formal`` runs all proofs in parallel and prints one line per
+into the design (``cws_sva_bind.sv``) or in the RTL itself, so every
+top-level test checks it at full size. ``make formal`` runs all 48 proof
+tasks, the load-store unit's included, in parallel and prints one line per
 proof with its result, its kind and its run time. A proof that fails, runs
 out of time or ends undecided fails the target.
 
@@ -1114,7 +1260,8 @@ The block's properties and the proofs that cover them are:
      - ``collector``, ``writeback.no_mma``, ``writeback.no_lsu``,
        ``writeback.no_sfu`` and ``result_queue.order``
    * - (3) No bank is booked twice in a cycle.
-     - ``collector`` for the bank reads and the three ``writeback`` tasks for
+     - ``collector`` and ``bank_arbiter.prove`` for the bank reads and the
+       three ``writeback`` tasks for
        the register-file writes and the write-buffer credits
    * - (4) A ready warp issues within ``NUM_WARPS`` issue cycles under
        round-robin.
@@ -1143,10 +1290,9 @@ The block's properties and the proofs that cover them are:
        ``div_barrier.yield``, ``div_barrier.election`` and
        ``div_barrier.pc_row``.
 
-The run times below come from ``make formal`` runs with at most three
-proofs at a time on a loaded machine. The rows of the proofs that read the
-scheduler or dispatch, and ``result_queue``, were last run through their
-``make`` targets two at a time, at a load average of 15 to 20.
+The run times below come from the last ``make formal`` run of the present
+tree, in which all 48 tasks passed. Those of ``read_order.trace`` come from
+``make proof-strength``, which alone runs that task.
 
 .. list-table::
    :header-rows: 1
@@ -1180,7 +1326,7 @@ scheduler or dispatch, and ``result_queue``, were last run through their
        the divergence unit and control micro-ops, warps 2 and 3, and lanes
        not yet written (their launch value is not checked). Data bits 1 to
        31 of every lane, which no check reads, drop out of the model.
-     - 255 s, 29 s and 41 s
+     - 161 s, 106 s and 57 s
    * - ``read_order.trace``
      - Every check of the three parts above, from reset, in cycles 10 to
        12. It adds nothing to the proof and is run by ``make
@@ -1202,7 +1348,7 @@ scheduler or dispatch, and ``result_queue``, were last run through their
      - Only shows the scenario is reachable, proves nothing about it. With
        the caps at the proof size one variable-latency micro-op at a time
        holds a collector, and the trace needs depth 24 where 22 did before.
-     - 76 s
+     - 62 s
    * - ``rf_bank``
      - (1) for one bank: a read returns the latest earlier write of every
        lane of a tracked row.
@@ -1212,19 +1358,59 @@ scheduler or dispatch, and ``result_queue``, were last run through their
        four, a write comes only with a free entry, no read while the drain
        is urgent.
      - The arbiter, the credits and the rest of the path.
-     - 74 s
+     - 45 s
    * - ``collector``
      - (2) and (3): only a held micro-op is dispatched, unchanged since
        issue and to the port of its unit (the MMA port only for an MMA
-       micro-op), and a collector is busy exactly while it holds one. Every
-       bank read serves a slot that asks for that row.
+       micro-op), and a collector is busy exactly while it holds one. A bank
+       grants at most one collector, reads exactly when it grants, grants
+       none while its drain is urgent, and every grant serves a collector
+       that requests that row. The arbiter's registered bits equal the
+       compare of the present requests and ages, each slot's grant equals
+       the read of its bank for its collector and row, and a refused
+       request is kept and registered again in the next cycle.
      - collectors, bank arbiter, dispatch
      - induction
      - Reset in the first cycle only. Issue only into a free collector, with
        a known unit (the MMA included). Bank data, write releases, flushes,
        unit readies and writeback signals are free.
      - Operand values, scoreboard, writeback, the collector caps.
-     - 5 s
+     - 6 s
+   * - ``bank_arbiter.prove``
+     - The arbiter's registered bits equal the compare of the present
+       requests and ages, and the ages stay a total order. A bank reads
+       exactly when some collector requests it and its drain is not urgent,
+       it grants exactly one collector then, and that collector is the
+       oldest requester and gives the row read.
+     - bank arbiter alone, at the layout size (eight collectors, four
+       banks)
+     - induction, depth 2
+     - Reset in the first cycle only. The harness keeps its own requests and
+       ages as the collectors keep them. Issue goes only into a collector
+       without requests, which becomes the youngest, and a collector keeps
+       only requests it has and every request not granted. Issue, rows and
+       urgent drains are free.
+     - The collectors and their slots, which ``collector`` covers at the
+       proof size.
+     - 10 s
+   * - ``bank_arbiter.cover``
+     - Reachability under the assumptions of ``bank_arbiter.prove``: a bank
+       whose drain is urgent with two requesters, an issue that reads a
+       bank in a cycle in which another collector is granted it, and an
+       issue that reads a bank while three collectors request it.
+     - as ``bank_arbiter.prove``
+     - covered within depth 8
+     - as ``bank_arbiter.prove``
+     - Only shows the cases are reachable.
+     - 3 s
+   * - ``bank_arbiter.collector_cover``
+     - The first two cases of ``bank_arbiter.cover`` with the real
+       collectors.
+     - as ``collector``
+     - covered within depth 8
+     - as ``collector``
+     - Only shows the cases are reachable.
+     - 2 s
    * - ``writeback.no_mma``, ``writeback.no_lsu`` and ``writeback.no_sfu``
      - (2) and (3): one register-file write per cycle, no writeback slot
        booked twice, every fixed and variable result written exactly once in
@@ -1240,7 +1426,7 @@ scheduler or dispatch, and ``result_queue``, were last run through their
      - Collectors and issue, whose outputs are free inputs here. All three
        result ports active at once: that run passed once in 743 s, and
        ``result_queue.order`` covers the three together at the queue.
-     - 23 s (``no_mma``), 29 s (``no_sfu``) and 33 s (``no_lsu``), against
+     - 20 s (``no_mma``), 32 s (``no_sfu``) and 33 s (``no_lsu``), against
        a limit of 900 s.
    * - ``scheduler.stack`` and ``scheduler.barrier``
      - (4) A warp that stays ready issues within ``NUM_WARPS`` issue cycles
@@ -1264,7 +1450,7 @@ scheduler or dispatch, and ``result_queue``, were last run through their
        that warp issued into it then.
      - Greedy-then-oldest, and the scoreboard and buffers behind the
        eligibility inputs.
-     - 3 s each
+     - 3 s (``stack``) and 4 s (``barrier``)
    * - ``caps.stack`` and ``caps.barrier``
      - (6) on the collectors themselves, and the scheduler's counts equal
        the collectors of each unit. (8) on the collectors: a collector
@@ -1284,7 +1470,7 @@ scheduler or dispatch, and ``result_queue``, were last run through their
        scheduler input, bank data, write releases, flushes and unit readies
        are free.
      - Operand values, scoreboard, writeback.
-     - 46 s (``stack``) and 65 s (``barrier``)
+     - 86 s (``stack``) and 92 s (``barrier``)
    * - ``result_queue.fair``
      - (7), and no cycle takes more results than the queue has free
        entries.
@@ -1294,7 +1480,7 @@ scheduler or dispatch, and ``result_queue``, were last run through their
        taken. Bookings, fixed results, bank room and every header are free,
        so the queue drains in any pattern.
      - The rest of the block.
-     - under 1 s
+     - 1 s
    * - ``result_queue.order``
      - (2) for variable results with all three result ports active: every
        result taken with a destination is written once, in queue order
@@ -1314,7 +1500,7 @@ scheduler or dispatch, and ``result_queue``, were last run through their
      - Reset in the first cycle only. A request is held until taken, only an
        idle warp is launched, and a request carries its warp's active mask.
      - The barrier build.
-     - 64 to 85 s each
+     - 33 to 44 s each
    * - ``div_barrier.accounting``
      - (5) In the barrier build the active, ready, parked and CTA-waiting
        threads of every warp are disjoint and together equal its live
@@ -1330,7 +1516,7 @@ scheduler or dispatch, and ``result_queue``, were last run through their
        longest run of ready low (4 cycles) and the answer of a quick request
        in the next cycle.
      - Which threads move, the masks read, the answers.
-     - 15 to 45 s
+     - 8 s
    * - ``div_barrier.yield``
      - The slot count equals the warp's issue pulses since its group was
        elected (saturating at 64), and a non-divergent BRA or a BSSY
@@ -1339,7 +1525,7 @@ scheduler or dispatch, and ``result_queue``, were last run through their
      - induction, depth 3
      - as ``div_barrier.accounting``
      - The resume pc of a continuing group, and L itself.
-     - 2 to 7 s
+     - 2 s
    * - ``div_barrier.election``
      - After a yield with a ready thread at another pc, the new group's pc
        differs from the yield pc. The elected thread is the first candidate
@@ -1350,7 +1536,7 @@ scheduler or dispatch, and ``result_queue``, were last run through their
      - induction, depth 6
      - as ``div_barrier.accounting``
      - The release and arrival steps, and whether the pc values are right.
-     - 8 to 30 s
+     - 6 s
    * - ``div_barrier.pc_row``
      - The pc row read for an election holds, for every candidate, the pc
        written when the thread left its group since the warp's launch.
@@ -1358,7 +1544,7 @@ scheduler or dispatch, and ``result_queue``, were last run through their
      - induction, depth 6
      - as ``div_barrier.accounting``
      - Whether the written pc is the right one (simulation checks it).
-     - 8 to 29 s
+     - 7 s
    * - ``mma_order.prove``
      - Every micro-op that the matrix-multiply-accumulate unit accepts
        returns exactly one result, in acceptance order, and no result is
@@ -1374,7 +1560,7 @@ scheduler or dispatch, and ``result_queue``, were last run through their
      - The dot-product lanes, the result rows, the clamp counts, the error
        event and the APB registers. No check reads them, so they drop out of
        the bit-blasted model.
-     - 39 s
+     - 54 s
    * - ``mma_credits.prove``
      - The result credit count equals the micro-ops from pass 1 in M1 to M4
        plus the result FIFO's entries and stays at most four, so a row never
@@ -1383,7 +1569,7 @@ scheduler or dispatch, and ``result_queue``, were last run through their
      - induction, depth 3
      - as ``mma_order.prove``
      - as ``mma_order.prove``
-     - 3 s
+     - 14 s
    * - ``mma_credits.trace``
      - The checks of ``mma_credits.prove`` from reset. It adds nothing to the
        proof and is there so that a planted bug ends with a trace.
@@ -1391,7 +1577,7 @@ scheduler or dispatch, and ``result_queue``, were last run through their
      - bounded, depth 14
      - as ``mma_order.prove``
      - as ``mma_order.prove``
-     - 5 s
+     - 18 s
    * - ``mma_stall.prove``
      - Every pass in M1 is in M2 on the next cycle and in M3 on the one
        after, with its pass bit and micro-op, and the row of a pass 1 in M3
@@ -1401,7 +1587,7 @@ scheduler or dispatch, and ``result_queue``, were last run through their
      - induction, depth 3
      - as ``mma_order.prove``
      - as ``mma_order.prove``
-     - 5 s
+     - 21 s
    * - ``mma_passes.prove``
      - Pass 1 of a micro-op runs exactly in the cycle after its pass 0, on
        the same skid buffer head, and the head leaves the buffer in that
@@ -1411,14 +1597,14 @@ scheduler or dispatch, and ``result_queue``, were last run through their
      - induction, depth 3
      - as ``mma_order.prove``
      - as ``mma_order.prove``
-     - 3 s
+     - 23 s
    * - ``mma_passes.trace``
      - The checks of ``mma_passes.prove`` from reset, for the planted bug.
      - as ``mma_order.prove``
      - bounded, depth 14
      - as ``mma_order.prove``
      - as ``mma_order.prove``
-     - 5 s
+     - 19 s
    * - ``mma_order.cover``, ``mma_credits.cover``, ``mma_stall.cover`` and
        ``mma_passes.cover``
      - Reachability under each proof's checks: the result FIFO full, a
@@ -1432,7 +1618,7 @@ scheduler or dispatch, and ``result_queue``, were last run through their
      - Only shows the scenarios are reachable. They are reached at steps 5
        (back to back), 8 (taken with another out, and the longest wait) and
        14 (FIFO full).
-     - 32 s (``mma_order``), 4 to 5 s (the others)
+     - 60 s (``mma_order``), 22 to 32 s (the others)
 
 Property (8) is proved twice. The ``scheduler`` tasks take the collector
 flags as free inputs, so they show the issue rule on its own, and the
@@ -1549,6 +1735,10 @@ are:
        the landed value in every landed lane.
    * - ``a_queue``
      - The writeback queue's count and pointers agree.
+   * - ``a_arbiter``
+     - The bank arbiter's registered bits equal the compare of the
+       collectors' present requests and ages. A stale bit could grant one
+       bank to two collectors.
 
 One induction step over all checks and the two properties ran for more than
 half an hour on a loaded machine without an answer, so the step is split.
@@ -1654,9 +1844,6 @@ list, we ran the checkers under a scratch random testbench, three seeds of
 the unit as it is and, at the layout size, stopped on both planted bugs
 below.
 
-The unit's run times come from its per-proof ``make`` targets, two at a
-time, on a machine loaded about twice over.
-
 Proof strength
 ~~~~~~~~~~~~~~
 
@@ -1710,9 +1897,21 @@ Mutants
 
 ``make mutants`` applies each row of ``mutants/mutants.tsv`` to a copy of
 ``rtl/`` and runs the test that the row names, at seed 1 under the
-simulator. The rows m03, m06, m14, m15, m17, m21 and m77 to m81 follow the
-scheduler and dispatch lines that moved with the control wait at issue,
-and each was caught again at its new line. Three rows are on the wait itself:
+simulator. A row names a top-level test, a test of a companion unit's list
+or a unit testbench. A mutant is killed when its test fails, by a check, an
+assertion or the watchdog. A row whose line no longer holds the old text, a
+build error or a time-out counts as not run, and fails the target, as does
+a survivor that ``mutants/waivers.txt`` does not waive with a reason. When
+code moves, the rows follow their lines.
+
+The table has 100 rows. In the last run 99 were killed and m73 survived. It
+is waived, because the line it changes writes the upper half of the MMA
+unit's join register in pass 0 and in reset, and pass 1 overwrites it before
+it is used. This is argued from the sequencer's pass proof, not shown by an
+equivalence run.
+
+The rows on the bank arbiter, the collectors' grants and the APB block's
+select registers and counter read values are:
 
 .. list-table::
    :header-rows: 1
@@ -1722,26 +1921,58 @@ and each was caught again at its new line. Three rows are on the wait itself:
      - Change
      - Test
      - Result
-   * - m96
-     - Any busy collector counts as one of the warp's SFU, LSU or MMA
-       micro-ops, so every control head waits while any collector is busy.
-     - ``caps_ctrl_behind_refused_lsu``
-     - Not run yet, because the test is not on this branch.
-   * - m97
-     - A control head waits only while both its warp holds such a
-       collector and its BAR waits for LSU results, so an EXIT issues behind
-       a store in a collector and a BAR behind a store on the port.
-     - ``bar_after_store_lsu_stalled``
-     - Caught by the assertions ``a_ctrl_issue_alone`` and
-       ``a_ctrl_waits_short``. The test's own checks pass.
-   * - m98
-     - A control second entry waits for its warp's SFU, LSU or MMA
-       collectors only behind an SFU head, and behind an SFU head only while
-       the warp already holds one.
-     - ``divergent_loads_and_sfu``
-     - Caught by the same two assertions, when a control micro-op issues
-       in the cycle after an SFU micro-op of its warp. The test's own
-       checks pass.
+   * - m99
+     - The collector written at issue takes the compare of older kept
+       requests in place of every other kept request, so the collectors
+       that already request a bank do not block it.
+     - ``lsu_order_bank_conflict``
+     - Killed
+   * - m100
+     - The grant leaves out the urgent term, so a bank whose drain is
+       urgent still grants its oldest reader.
+     - ``load_under_alu_stream_one_bank``
+     - Killed
+   * - m101
+     - A slot's grant no longer compares the row that its collector
+       requests in the bank with the slot's own row.
+     - ``fma_three_sources_one_bank``
+     - Killed
+   * - m102
+     - The kept requests include slots that were granted in the cycle.
+     - ``smoke``
+     - Killed
+   * - m103
+     - The select registers load the select of no register in reset
+       instead of the decode of the pins.
+     - ``tb_apb_regs``
+     - Killed
+   * - m104
+     - The select registers load the decode while PSEL is low too.
+     - ``tb_apb_regs``
+     - Killed
+   * - m105
+     - The error select leaves out PSEL, so an access phase without a
+       setup phase does not end in PSLVERR.
+     - ``tb_apb_regs``
+     - Killed
+   * - m106
+     - A stall count's read value takes the count when its cause was
+       charged and the count plus one when it was not.
+     - ``tb_apb_regs``
+     - Killed
+   * - m107
+     - A stall count's plus-one register loads the value without the one.
+     - ``tb_apb_regs``
+     - Killed
+   * - m108
+     - The high bits of READ_COUNT ignore the carry from the low bits.
+     - ``tb_apb_regs``
+     - Killed
+   * - m109
+     - The low bits of READ_COUNT are ORed with the cycle's bank reads in
+       place of adding them.
+     - ``tb_apb_regs``
+     - Killed
 
 Matrix-multiply-accumulate unit
 -------------------------------
