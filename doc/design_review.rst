@@ -554,8 +554,8 @@ not tested has no test of its own.
        equal the decode of the present pins. A proof that the old and new
        collectors and arbiter have equal outputs at the proof size was run
        once and passed. It is not kept, because it needs the old RTL.
-     - The proofs ``collector`` and ``read_order`` carry both arbiter
-       equalities by induction. The APB assertion runs in every top-level
+     - The proof ``collector`` carries both arbiter equalities by
+       induction, and ``read_order`` the registered bits' equality. The APB assertion runs in every top-level
        test. The five ``bank_*`` runs of each build print the same dispatch
        signatures before and after the repairs, and the ``apb_*`` tests
        pass on both.
