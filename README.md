@@ -532,11 +532,12 @@ prove.
 - The MMA unit's mutant m73 survives and is waived in
   `mutants/waivers.txt`. The waiver rests on an argument from the
   sequencer's pass order, not on an equivalence run.
-- CI time. On eight cores with no other load, `.ci/run` on a clean clone
-  of this tree passed in 21 minutes (1,282 s: lint 54 s, elab 5 s, test
-  788 s, formal 275 s, mutants 150 s, coverage 7 s), within the aim of about
-  30. On two cores it was last timed on release 1.1's tree
-  (`taskset -c 0,1`, the other six busy with another run): 79 minutes
-  (4,736 s, the test target 3,631 s of it), under the aim of 100 minutes.
-  This change adds six short test runs and two proof tasks, and the
-  two-core run was not repeated.
+- CI time. On eight cores, `.ci/run` on a clean clone of this tree passed
+  in 25 minutes (1,471 s: lint 62 s, elab 3 s, test 1,095 s, formal 174 s,
+  mutants 129 s, coverage 6 s), with another design run sharing the machine
+  for part of the test target, within the aim of about 30. On two cores it
+  was last timed on release 1.1's tree (`taskset -c 0,1`, the other six
+  busy with another run): 79 minutes (4,736 s, the test target 3,631 s of
+  it), under the aim of 100 minutes. The present tree runs 339 tests and
+  48 proofs against that tree's 267 and 38, and the two-core run was not
+  repeated.
