@@ -538,6 +538,5 @@ prove.
   for part of the test target, within the aim of about 30. On two cores it
   was last timed on release 1.1's tree (`taskset -c 0,1`, the other six
   busy with another run): 79 minutes (4,736 s, the test target 3,631 s of
-  it), under the aim of 100 minutes. The present tree runs 339 tests and
-  48 proofs against that tree's 267 and 38, and the two-core run was not
-  repeated.
+  it), under the aim of 100 minutes. The present tree runs more tests and
+  proofs than that one, and the two-core run was not repeated.
