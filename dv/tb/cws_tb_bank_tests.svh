@@ -266,7 +266,7 @@ function automatic void bank_issue(int w, int unsigned pc);
   if (!r.control && u.dst_en && u.dst != ZERO_REG) begin
     r.dst_bank = bank_of(w, int'(u.dst));
     r.fixed_write = u.unit inside {UNIT_ALU, UNIT_FMA};
-    r.latency = u.unit == UNIT_FMA ? FMA_LATENCY : ALU_LATENCY;
+    r.latency = u.unit == UNIT_FMA ? SPEC_FMA_LATENCY : SPEC_ALU_LATENCY;
   end
 
   // Micro-ops ahead of it

@@ -9,6 +9,12 @@ package cws_tb_pkg;
   // The reset test compares against this value, not the RTL's constant.
   localparam logic [31:0] SPEC_BLOCK_ID = 32'h4357_5311;
 
+  // ALU and FMA result latencies of the interface specification. The port
+  // models return results after these, not after the RTL's constants, so a
+  // block that books its writeback slot at another cycle fails.
+  localparam int SPEC_ALU_LATENCY = 4;
+  localparam int SPEC_FMA_LATENCY = 6;
+
   // One transfer of the APB sequence driver, with what the slave returned
   typedef struct {
     bit                    write;

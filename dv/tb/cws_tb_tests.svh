@@ -1990,7 +1990,7 @@ task automatic policy_round(int old_policy, int new_policy, int offset);
          disp_cycle[0],
          disp_cycle[1]
          ));
-  t = disp_cycle[0] + ALU_LATENCY + 2;
+  t = disp_cycle[0] + SPEC_ALU_LATENCY + 2;
   policy_split_cycle = t + 1;
   target = t + offset;
   wait_cycles(int'(target - cycle - 2));
