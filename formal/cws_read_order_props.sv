@@ -488,9 +488,13 @@ module cws_read_order_props
     end
   endfunction
 
+  // Unit latencies of the interface specification, section Execution ports
+  localparam int SPEC_ALU_LATENCY = 4;
+  localparam int SPEC_FMA_LATENCY = 6;
+
   // Fixed-latency units
-  // Each dispatch with a destination returns exactly one result, ALU_LATENCY
-  // or FMA_LATENCY cycles after the dispatch cycle.
+  // Each dispatch with a destination returns exactly one result,
+  // SPEC_ALU_LATENCY or SPEC_FMA_LATENCY cycles after the dispatch cycle.
   typedef struct packed {
     logic                         valid;
     logic [WARP_W-1:0]            warp;
@@ -499,9 +503,9 @@ module cws_read_order_props
     logic [NUM_VAR*VAR_SLOTS-1:0] older_var;
   } fixed_t;
 
-  fixed_t [ALU_LATENCY-1:0] alu_pipe_r;
-  fixed_t [FMA_LATENCY-1:0] fma_pipe_r;
-  logic [NUM_VAR*VAR_SLOTS-1:0] var_out;
+  fixed_t [ SPEC_ALU_LATENCY-1:0] alu_pipe_r;
+  fixed_t [ SPEC_FMA_LATENCY-1:0] fma_pipe_r;
+  logic   [NUM_VAR*VAR_SLOTS-1:0] var_out;
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
@@ -510,21 +514,21 @@ module cws_read_order_props
     end else begin
       alu_pipe_r[0] <= '{alu_valid && alu.dst_en, alu.warp, alu.dst, alu.imm[0], var_out};
       fma_pipe_r[0] <= '{fma_valid && fma.dst_en, fma.warp, fma.dst, fma.imm[0], var_out};
-      for (int i = 1; i < ALU_LATENCY; i++) begin
+      for (int i = 1; i < SPEC_ALU_LATENCY; i++) begin
         alu_pipe_r[i] <= alu_pipe_r[i-1];
       end
-      for (int i = 1; i < FMA_LATENCY; i++) begin
+      for (int i = 1; i < SPEC_FMA_LATENCY; i++) begin
         fma_pipe_r[i] <= fma_pipe_r[i-1];
       end
     end
   end
 
-  assign alu_result_valid = alu_pipe_r[ALU_LATENCY-1].valid;
-  assign alu_result_warp  = alu_pipe_r[ALU_LATENCY-1].warp;
-  assign alu_result_dst   = alu_pipe_r[ALU_LATENCY-1].dst;
-  assign fma_result_valid = fma_pipe_r[FMA_LATENCY-1].valid;
-  assign fma_result_warp  = fma_pipe_r[FMA_LATENCY-1].warp;
-  assign fma_result_dst   = fma_pipe_r[FMA_LATENCY-1].dst;
+  assign alu_result_valid = alu_pipe_r[SPEC_ALU_LATENCY-1].valid;
+  assign alu_result_warp  = alu_pipe_r[SPEC_ALU_LATENCY-1].warp;
+  assign alu_result_dst   = alu_pipe_r[SPEC_ALU_LATENCY-1].dst;
+  assign fma_result_valid = fma_pipe_r[SPEC_FMA_LATENCY-1].valid;
+  assign fma_result_warp  = fma_pipe_r[SPEC_FMA_LATENCY-1].warp;
+  assign fma_result_dst   = fma_pipe_r[SPEC_FMA_LATENCY-1].dst;
 
   // Variable-latency units
   // Each unit keeps the dispatches it has taken in VAR_SLOTS slots and
@@ -694,9 +698,9 @@ module cws_read_order_props
     lsu_header.dst_en = lsu_slot.dst_en;
     lsu_header.dst = lsu_slot.dst;
     lsu_header.mask = lsu_slot.mask;
-    alu_marked = alu_pipe_r[ALU_LATENCY-1].mark &&
+    alu_marked = alu_pipe_r[SPEC_ALU_LATENCY-1].mark &&
         is_tracked(alu_result_warp, alu_result_dst, track_warp, track_reg);
-    fma_marked = fma_pipe_r[FMA_LATENCY-1].mark &&
+    fma_marked = fma_pipe_r[SPEC_FMA_LATENCY-1].mark &&
         is_tracked(fma_result_warp, fma_result_dst, track_warp, track_reg);
     sfu_marked = sfu_slot.mark && is_tracked(sfu_slot.warp, sfu_slot.dst, track_warp, track_reg);
     lsu_marked = lsu_slot.mark && is_tracked(lsu_slot.warp, lsu_slot.dst, track_warp, track_reg);
@@ -1323,7 +1327,7 @@ module cws_read_order_props
       places = places + 1'b1;
       same   = same && (fma.imm[0] == flight_mark_r) && (fma.mask == flight_mask_r);
     end
-    for (int j = 0; j < ALU_LATENCY; j++) begin
+    for (int j = 0; j < SPEC_ALU_LATENCY; j++) begin
       if (alu_pipe_r[j].valid && is_tracked(
               alu_pipe_r[j].warp, alu_pipe_r[j].dst, track_warp, track_reg
           )) begin
@@ -1331,7 +1335,7 @@ module cws_read_order_props
         same   = same && (alu_pipe_r[j].mark == flight_mark_r);
       end
     end
-    for (int j = 0; j < FMA_LATENCY; j++) begin
+    for (int j = 0; j < SPEC_FMA_LATENCY; j++) begin
       if (fma_pipe_r[j].valid && is_tracked(
               fma_pipe_r[j].warp, fma_pipe_r[j].dst, track_warp, track_reg
           )) begin
@@ -1506,6 +1510,9 @@ module cws_read_order_props
   end
 
   // Booked writeback slots against the fixed-latency units
+  // The slot count mirrors the dispatch's own register and follows the
+  // package. The units return at the specification's latencies, and a
+  // booking made for any other latency fails here.
   always_comb begin
     bookings_ok = 1'b1;
     for (int k = 0; k < RES_DEPTH; k++) begin
@@ -1517,26 +1524,26 @@ module cws_read_order_props
       fma_here = 1'b0;
       warp     = '0;
       dst      = '0;
-      if (k == ALU_LATENCY) begin
+      if (k == SPEC_ALU_LATENCY) begin
         alu_here = alu_valid && alu.dst_en;
         warp     = alu.warp;
         dst      = alu.dst;
-      end else if (k < ALU_LATENCY) begin
-        alu_here = alu_pipe_r[ALU_LATENCY-1-k].valid;
-        warp     = alu_pipe_r[ALU_LATENCY-1-k].warp;
-        dst      = alu_pipe_r[ALU_LATENCY-1-k].dst;
+      end else if (k < SPEC_ALU_LATENCY) begin
+        alu_here = alu_pipe_r[SPEC_ALU_LATENCY-1-k].valid;
+        warp     = alu_pipe_r[SPEC_ALU_LATENCY-1-k].warp;
+        dst      = alu_pipe_r[SPEC_ALU_LATENCY-1-k].dst;
       end
-      if (k == FMA_LATENCY) begin
+      if (k == SPEC_FMA_LATENCY) begin
         fma_here = fma_valid && fma.dst_en;
         if (fma_here) begin
           warp = fma.warp;
           dst  = fma.dst;
         end
-      end else if (k < FMA_LATENCY) begin
-        fma_here = fma_pipe_r[FMA_LATENCY-1-k].valid;
+      end else if (k < SPEC_FMA_LATENCY) begin
+        fma_here = fma_pipe_r[SPEC_FMA_LATENCY-1-k].valid;
         if (fma_here) begin
-          warp = fma_pipe_r[FMA_LATENCY-1-k].warp;
-          dst  = fma_pipe_r[FMA_LATENCY-1-k].dst;
+          warp = fma_pipe_r[SPEC_FMA_LATENCY-1-k].warp;
+          dst  = fma_pipe_r[SPEC_FMA_LATENCY-1-k].dst;
         end
       end
       if ((alu_here && fma_here) || (res[k].valid != (alu_here || fma_here))) begin
@@ -1761,8 +1768,9 @@ module cws_read_order_props
   logic                 overtaken_r;
   logic                 overtake;
 
-  assign overtake = (alu_result_valid && ((alu_pipe_r[ALU_LATENCY-1].older_var & var_out) != '0))
-      || (fma_result_valid && ((fma_pipe_r[FMA_LATENCY-1].older_var & var_out) != '0));
+  assign overtake =
+      (alu_result_valid && ((alu_pipe_r[SPEC_ALU_LATENCY-1].older_var & var_out) != '0))
+      || (fma_result_valid && ((fma_pipe_r[SPEC_FMA_LATENCY-1].older_var & var_out) != '0));
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin

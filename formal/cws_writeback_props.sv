@@ -291,10 +291,14 @@ module cws_writeback_props
 `endif
   end
 
+  // Unit latencies of the interface specification, section Execution ports
+  localparam int SPEC_ALU_LATENCY = 4;
+  localparam int SPEC_FMA_LATENCY = 6;
+
   // ALU and FMA models
-  // Each dispatch with a destination returns exactly one result, ALU_LATENCY
-  // or FMA_LATENCY cycles after the dispatch cycle. One more stage gives the
-  // cycle of its register-file write.
+  // Each dispatch with a destination returns exactly one result,
+  // SPEC_ALU_LATENCY or SPEC_FMA_LATENCY cycles after the dispatch cycle. One
+  // more stage gives the cycle of its register-file write.
   typedef struct packed {
     logic                 valid;
     logic [WARP_W-1:0]    warp;
@@ -302,8 +306,8 @@ module cws_writeback_props
     logic [NUM_LANES-1:0] mask;
   } result_t;
 
-  result_t [ALU_LATENCY:0] alu_pipe_r;
-  result_t [FMA_LATENCY:0] fma_pipe_r;
+  result_t [SPEC_ALU_LATENCY:0] alu_pipe_r;
+  result_t [SPEC_FMA_LATENCY:0] fma_pipe_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -312,21 +316,21 @@ module cws_writeback_props
     end else begin
       alu_pipe_r[0] <= '{alu_valid && alu.dst_en, alu.warp, alu.dst, alu.mask};
       fma_pipe_r[0] <= '{fma_valid && fma.dst_en, fma.warp, fma.dst, fma.mask};
-      for (int i = 1; i <= ALU_LATENCY; i++) begin
+      for (int i = 1; i <= SPEC_ALU_LATENCY; i++) begin
         alu_pipe_r[i] <= alu_pipe_r[i-1];
       end
-      for (int i = 1; i <= FMA_LATENCY; i++) begin
+      for (int i = 1; i <= SPEC_FMA_LATENCY; i++) begin
         fma_pipe_r[i] <= fma_pipe_r[i-1];
       end
     end
   end
 
-  assign alu_result_valid = alu_pipe_r[ALU_LATENCY-1].valid;
-  assign alu_result_warp  = alu_pipe_r[ALU_LATENCY-1].warp;
-  assign alu_result_dst   = alu_pipe_r[ALU_LATENCY-1].dst;
-  assign fma_result_valid = fma_pipe_r[FMA_LATENCY-1].valid;
-  assign fma_result_warp  = fma_pipe_r[FMA_LATENCY-1].warp;
-  assign fma_result_dst   = fma_pipe_r[FMA_LATENCY-1].dst;
+  assign alu_result_valid = alu_pipe_r[SPEC_ALU_LATENCY-1].valid;
+  assign alu_result_warp  = alu_pipe_r[SPEC_ALU_LATENCY-1].warp;
+  assign alu_result_dst   = alu_pipe_r[SPEC_ALU_LATENCY-1].dst;
+  assign fma_result_valid = fma_pipe_r[SPEC_FMA_LATENCY-1].valid;
+  assign fma_result_warp  = fma_pipe_r[SPEC_FMA_LATENCY-1].warp;
+  assign fma_result_dst   = fma_pipe_r[SPEC_FMA_LATENCY-1].dst;
 
   // Variable results in order
   // The queue is first in, first out, so every variable write must match
@@ -401,24 +405,25 @@ module cws_writeback_props
   // mask
   p_fixed_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (booked_write_valid == (alu_pipe_r[ALU_LATENCY].valid || fma_pipe_r[FMA_LATENCY].valid))
-      && !(alu_pipe_r[ALU_LATENCY].valid && fma_pipe_r[FMA_LATENCY].valid));
+      (booked_write_valid
+          == (alu_pipe_r[SPEC_ALU_LATENCY].valid || fma_pipe_r[SPEC_FMA_LATENCY].valid))
+      && !(alu_pipe_r[SPEC_ALU_LATENCY].valid && fma_pipe_r[SPEC_FMA_LATENCY].valid));
 
   p_fixed_release :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !alu_pipe_r[ALU_LATENCY].valid
+      !alu_pipe_r[SPEC_ALU_LATENCY].valid
       || (release_reg.valid
-          && (release_reg.warp == alu_pipe_r[ALU_LATENCY].warp)
-          && (release_reg.reg_num == alu_pipe_r[ALU_LATENCY].dst)
-          && (bank_write[booked_write_bank].mask == alu_pipe_r[ALU_LATENCY].mask)));
+          && (release_reg.warp == alu_pipe_r[SPEC_ALU_LATENCY].warp)
+          && (release_reg.reg_num == alu_pipe_r[SPEC_ALU_LATENCY].dst)
+          && (bank_write[booked_write_bank].mask == alu_pipe_r[SPEC_ALU_LATENCY].mask)));
 
   p_fixed_release_fma :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !fma_pipe_r[FMA_LATENCY].valid
+      !fma_pipe_r[SPEC_FMA_LATENCY].valid
       || (release_reg.valid
-          && (release_reg.warp == fma_pipe_r[FMA_LATENCY].warp)
-          && (release_reg.reg_num == fma_pipe_r[FMA_LATENCY].dst)
-          && (bank_write[booked_write_bank].mask == fma_pipe_r[FMA_LATENCY].mask)));
+          && (release_reg.warp == fma_pipe_r[SPEC_FMA_LATENCY].warp)
+          && (release_reg.reg_num == fma_pipe_r[SPEC_FMA_LATENCY].dst)
+          && (bank_write[booked_write_bank].mask == fma_pipe_r[SPEC_FMA_LATENCY].mask)));
 
   // Variable results written once, in order, each by one write
   p_var_write :
