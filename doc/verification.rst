@@ -1421,8 +1421,11 @@ tree, in which all 48 tasks passed. Those of ``read_order.trace`` come from
      - Reset in the first cycle only. Collector age is a strict order of the
        busy collectors, a busy collector holds a known unit, no read on a
        bank whose drain is urgent, variable results held until taken. ALU and
-       FMA return exactly one result at their latency. Each task holds one of
-       the SFU, LSU and MMA result ports idle, so every pair of them meets.
+       FMA return exactly one result 4 or 6 cycles after each dispatch with a
+       destination; the harness fixes these latencies of the interface
+       specification itself and does not take them from the package. Each
+       task holds one of the SFU, LSU and MMA result ports idle, so every
+       pair of them meets.
      - Collectors and issue, whose outputs are free inputs here. All three
        result ports active at once: that run passed once in 743 s, and
        ``result_queue.order`` covers the three together at the queue.
@@ -1891,6 +1894,17 @@ These are deliberate test bugs and never part of the design.
      - Caught. ``p_pop_with_second`` fails at step 3: the only micro-op
        leaves the buffer with its pass 0, and its pass 1 runs on an empty
        buffer.
+   * - p07
+     - The package gives the FMA a latency of 5 cycles, so dispatch books
+       its writeback slot one cycle before the unit's result arrives.
+     - ``writeback.no_mma``
+     - Caught. ``p_slot_single`` fails: a booking comes due in a cycle
+       with no FMA result.
+   * - p08
+     - The package gives the ALU a latency of 3 cycles, with the same
+       effect for ALU results.
+     - ``writeback.no_mma``
+     - Caught. ``p_slot_single`` fails as for p07.
 
 Mutants
 ~~~~~~~
