@@ -238,8 +238,9 @@ netlists and the routed netlist of the last layout equal to the RTL, and
 `DIVERGENCE=barrier` for the barrier build (the stack build is the default),
 `BLOCK=lsu` for the load-store unit and `BLOCK=mma` for the
 matrix-multiply-accumulate unit. `make proof-strength` runs the
-read-order proof, the load-store unit's MSHR and fill proofs and the MMA
-unit's credit and pass proofs against their planted bugs. These run outside CI. The tools, their versions and the
+read-order and writeback proofs, the load-store unit's MSHR and fill proofs
+and the MMA unit's credit and pass proofs against their planted bugs. These
+run outside CI. The tools, their versions and the
 step each one runs are listed in [tools/README.rst](tools/README.rst).
 
 The layout runs at 8 warps and 16 lanes from the same configuration as the
