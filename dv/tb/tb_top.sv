@@ -166,6 +166,8 @@ module tb_top;
   cws_var_port   sfu_port;
   lsu_port_t     lsu_port;
   mma_port_t     mma_port;
+  cws_rng        noise_rng;
+  bit            result_noise;
 
   string         test_name;
   int unsigned   seed;
@@ -733,12 +735,17 @@ module tb_top;
       uop <= fe.drive_uop;
     end
 
+    // With result_noise set, an idle result port carries random warp, register and data
     alu_result_valid <= 1'b0;
     if (alu_port.due(cycle, r)) begin
       alu_result_valid <= 1'b1;
       alu_result_warp  <= WARP_W'(r.warp);
       alu_result_dst   <= REG_W'(r.dst);
       for (int l = 0; l < NUM_LANES; l++) alu_result_data[l] <= r.data[l];
+    end else if (result_noise) begin
+      alu_result_warp <= WARP_W'(noise_rng.next());
+      alu_result_dst  <= REG_W'(noise_rng.next());
+      for (int l = 0; l < NUM_LANES; l++) alu_result_data[l] <= noise_rng.next();
     end
     fma_result_valid <= 1'b0;
     if (fma_port.due(cycle, r)) begin
@@ -746,6 +753,10 @@ module tb_top;
       fma_result_warp  <= WARP_W'(r.warp);
       fma_result_dst   <= REG_W'(r.dst);
       for (int l = 0; l < NUM_LANES; l++) fma_result_data[l] <= r.data[l];
+    end else if (result_noise) begin
+      fma_result_warp <= WARP_W'(noise_rng.next());
+      fma_result_dst  <= REG_W'(noise_rng.next());
+      for (int l = 0; l < NUM_LANES; l++) fma_result_data[l] <= noise_rng.next();
     end
 
     sfu_port.tick(cycle);
@@ -1125,6 +1136,7 @@ module tb_top;
   `include "cws_tb_caps_tests.svh"
   `include "cws_tb_apb_tests.svh"
   `include "cws_tb_bank_tests.svh"
+  `include "cws_tb_latency_tests.svh"
 `ifdef CWS_TB_ATTACHED
   `include "cws_tb_attach_tests.svh"
 `endif
@@ -1188,6 +1200,9 @@ module tb_top;
     sfu_port = new(0, rng.next());
     lsu_port = new(1, rng.next());
     mma_port = new(rng.next());
+    // Seeded apart from rng so the other models keep their streams
+    noise_rng = new(longint'(seed) ^ 64'h4E01_5E00_0000_0000);
+    result_noise = 1'b0;
     reset_stats();
     env_ready = 1'b1;
     do_reset(5);
