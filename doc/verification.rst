@@ -44,6 +44,10 @@ Every model draws random numbers from its own xorshift generator seeded from
      - Return exactly one result 4 (ALU) or 6 (FMA) cycles after each
        dispatch with a destination. Lanes outside the dispatch mask carry
        random data, so a write outside the mask shows up at the next read.
+       The two latencies are the interface specification's, kept in the
+       testbench package. The models never take them from the RTL package,
+       because a wrong latency there would then move the models with the
+       block and no test could see it.
    * - SFU port
      - Randomized ready and latency, results returned in any order.
    * - LSU port
@@ -356,6 +360,39 @@ Where a test needs another program in the barrier build, the table says so.
      - Dependent chains in one warp while seven warps read and write the same
        bank.
      - listed
+   * - ``fma_result_latency``
+     - One warp alone runs a chain of 16 dependent FMAs, each reading the
+       previous result in the next source position, with results in every
+       bank. An ALU micro-op then reads the last result, an FMA reads one
+       with an independent micro-op between them, and a MOVI overwrites an
+       FMA result still to come. Every FMA result must come from the port
+       model 6 cycles after its dispatch. A micro-op that reads or
+       overwrites a result of cycle R must issue no earlier than R + 2 and
+       must receive the returned data as its operand. Where the warp waits
+       only for that result (the micro-op buffered by R and at most four
+       results in flight), it must issue exactly in R + 2. An ALU or FMA
+       micro-op with no bank conflict and no other result due in its own
+       result cycle must be dispatched in issue + 3. While no result is
+       due, the ALU and FMA result ports carry random warp, register and
+       data, so a block that takes a result in the wrong cycle writes
+       noise.
+     -
+   * - ``alu_result_latency``
+     - The same with a chain of 16 ALU micro-ops, 4 cycles from dispatch to
+       result, and an FMA reading the last result.
+     -
+   * - ``alu_fma_result_interleave``
+     - One warp alone runs 48 groups, each an FMA and an ALU micro-op in
+       either order, with destinations in one bank or in two, zero to two
+       free micro-ops before them and zero to three between them, then a
+       micro-op without a destination that reads both results. The checks
+       are those of ``fma_result_latency``. The FMA reads three banks and
+       the ALU micro-op the fourth. Some ALU micro-ops dispatched one and
+       three cycles after an FMA, whose results come one cycle before and
+       one cycle after the FMA's, must be timed exactly. These are the
+       cases in which a block that expects either result one cycle off
+       finds the two results in one cycle.
+     -
    * - ``lsu_order_bank_conflict``
      - A store held by a bank conflict followed by a load of the same address
        from the same warp.
@@ -1226,6 +1263,22 @@ The ``apb_`` and ``bank_`` tests came with the registered bank compare and
 the APB select registers. On the present tree ``make test`` passed 337 runs
 with two known issues, and each of the new tests passed in both builds at
 the seeds of the lists.
+
+The tests ``fma_result_latency``, ``alu_result_latency`` and
+``alu_fma_result_interleave`` came when the ALU and FMA port models took
+their latencies from the specification. Each passed under Verilator in both
+builds at seeds 1 and 2, in under a second of wall time. To see that they
+find a wrong latency in the block, we changed ``FMA_LATENCY`` or
+``ALU_LATENCY`` of the RTL package in a copy of ``rtl/``, one at a time
+(FMA 6 to 5 and to 7, ALU 4 to 3 and to 5), and ran the three tests in the
+stack build against the copy at seed 1. Each change failed all three tests.
+With assertions on, the writeback's own assertions (``a_fma_booked``,
+``a_fma_unbooked``, ``a_alu_booked`` and ``a_alu_unbooked``) stopped most
+runs first. With them switched off by ``+verilator+noassert``, the first
+error of every run came from the tests' own checks. It was a dependent
+micro-op issued one cycle before or after its result cycle plus 2, an
+operand that differed from the returned result, or a dispatch one cycle
+late.
 
 Formal proofs
 -------------
