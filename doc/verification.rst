@@ -1265,20 +1265,21 @@ with two known issues, and each of the new tests passed in both builds at
 the seeds of the lists.
 
 The tests ``fma_result_latency``, ``alu_result_latency`` and
-``alu_fma_result_interleave`` came when the ALU and FMA port models took
-their latencies from the specification. Each passed under Verilator in both
-builds at seeds 1 and 2, in under a second of wall time. To see that they
-find a wrong latency in the block, we changed ``FMA_LATENCY`` or
-``ALU_LATENCY`` of the RTL package in a copy of ``rtl/``, one at a time
-(FMA 6 to 5 and to 7, ALU 4 to 3 and to 5), and ran the three tests in the
-stack build against the copy at seed 1. Each change failed all three tests.
-With assertions on, the writeback's own assertions (``a_fma_booked``,
-``a_fma_unbooked``, ``a_alu_booked`` and ``a_alu_unbooked``) stopped most
-runs first. With them switched off by ``+verilator+noassert``, the first
-error of every run came from the tests' own checks. It was a dependent
-micro-op issued one cycle before or after its result cycle plus 2, an
-operand that differed from the returned result, or a dispatch one cycle
-late.
+``alu_fma_result_interleave`` pass under Verilator in both builds at seeds
+1 and 2, in under a second of wall time each. Each of four changes of the
+RTL package in a copy of ``rtl/`` (``FMA_LATENCY`` 6 to 5 or 7,
+``ALU_LATENCY`` 4 to 3 or 5) fails all three tests in the stack build at
+seed 1. With assertions on, the writeback's own assertions
+(``a_fma_booked``, ``a_fma_unbooked``, ``a_alu_booked`` and
+``a_alu_unbooked``) stop most of these runs first. With assertions off
+(``+verilator+noassert``), the first error of every run comes from the
+tests' own checks: a dependent micro-op issued one cycle before or after its
+result cycle plus 2, an operand that differs from the returned result, or a
+dispatch one cycle late. Mutants m110 and m111 keep two of the four changes
+in ``make mutants``. With the port models at the specification's latencies
+and without the three tests, the FMA changes fail 29 of the 77 runs of the
+stack list and 38 of the 93 of the barrier list, and the ALU changes fail
+every run, each first on one of the four writeback assertions.
 
 Formal proofs
 -------------
@@ -1971,7 +1972,7 @@ build error or a time-out counts as not run, and fails the target, as does
 a survivor that ``mutants/waivers.txt`` does not waive with a reason. When
 code moves, the rows follow their lines.
 
-The table has 100 rows. In the last run 99 were killed and m73 survived. It
+The table has 102 rows. In the last run 101 were killed and m73 survived. It
 is waived, because the line it changes writes the upper half of the MMA
 unit's join register in pass 0 and in reset, and pass 1 overwrites it before
 it is used. This is argued from the sequencer's pass proof, not shown by an
@@ -2039,6 +2040,27 @@ select registers and counter read values are:
      - The low bits of READ_COUNT are ORed with the cycle's bank reads in
        place of adding them.
      - ``tb_apb_regs``
+     - Killed
+
+Two rows give the RTL package a wrong ALU or FMA latency, which the port
+models, at the specification's latencies, must expose:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 42 20 30
+
+   * - Mutant
+     - Change
+     - Test
+     - Result
+   * - m110
+     - ``FMA_LATENCY`` is 5, so dispatch books an FMA's writeback slot one
+       cycle before its result arrives.
+     - ``fma_result_latency``
+     - Killed
+   * - m111
+     - ``ALU_LATENCY`` is 3, with the same effect for ALU results.
+     - ``alu_result_latency``
      - Killed
 
 Matrix-multiply-accumulate unit

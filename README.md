@@ -309,7 +309,7 @@ the barrier build.
 | Line and branch coverage of the RTL, per build, and the test plan's cover points | 90% each, every cover point hit | stack 99.6% of 1,529 lines and 99.8% of 412 branches, barrier 100.0% of 1,634 lines and 444 branches, and all 78 and 83 cover points hit | `make coverage` |
 | Formal proofs, issue stage and load-store unit at the proof size (the bank arbiter's proof at the layout size), MMA unit at 16 lanes | all pass | 48 of 48: 26 issue-stage proofs (18 by induction, 5 bounded, 3 covers), 12 load-store unit proofs (4 by induction, 3 bounded, 5 covers) and 10 MMA unit proofs (4 by induction, 2 bounded, 4 covers) | `make formal` |
 | Read-order proof against its two planted bugs, the writeback proof against a wrong FMA and ALU latency in the package, and the load-store unit's MSHR and fill proofs against theirs | each bug fails its proof | all six caught: p01 and p02 fail `read_order.trace` (395 s and 876 s on a loaded machine), p07 and p08 fail `writeback.no_mma` (4 s each), p03 and p04 fail `lsu_mshr.trace` and `lsu_fill.trace` | `make proof-strength` |
-| Mutants, of 100 (66 in the issue stage, 26 in the load-store unit, 8 in the MMA unit) | each caught or proved equivalent, at most two waived | 99 caught, m73 waived (see Known issues), in the runs of each row's test | `make mutants` |
+| Mutants, of 102 (68 in the issue stage, 26 in the load-store unit, 8 in the MMA unit) | each caught or proved equivalent, at most two waived | 101 caught, m73 waived (see Known issues), in the runs of each row's test | `make mutants` |
 | Full-size synthesis, worst setup slack at 400 MHz, slow corner | at least 250 ps (10% of the period) | stack +236.0 ps with 436,498 cells and 84,894 um², barrier +247.0 ps with 560,311 cells and 103,225 um², netlists built for 2,150 ps (missed, see Known issues) | `make synth`, `make synth DIVERGENCE=barrier` |
 | Layout at 8 warps and 16 lanes, whole block: routed nets, router DRC | all routed, 0 violations | stack 338,341 of 338,341 routed, barrier 352,615 of 352,615 routed, 0 violations in both | `make pnr`, `make pnr DIVERGENCE=barrier` |
 | Layout setup slack, slow (WC) and fast (BC) corners | 0 or more | stack +444.8 ps and +1,075.3 ps, barrier +394.3 ps and +985.4 ps | `make pnr`, `make pnr DIVERGENCE=barrier` |
