@@ -530,6 +530,42 @@ prove.
 - The testbench's SFU and LSU port models order warps with the simulator's
   own random generator, so a test with variable latency runs differently
   under the two simulators and under different Verilator seeds.
+- Some checkers take a value that the specifications fix from the
+  design's own package, so a wrong value there moves the checker with it.
+  In a one-off run not kept in the tree, each of these one-line package
+  changes, made in a copy of the RTL, passed every test run against it (the
+  stack list, the barrier list or the load-store unit's list, and the unit
+  testbench named):
+  - `VAR_COLL_CAP` 6 to 5 (stack list). The caps tests and caps proofs read
+    the package's cap.
+  - `NUM_CBARRIERS` 16 to 8 (barrier list, `tb_div_barrier`). The
+    reference model, the barrier tests and the unit testbench size
+    themselves from it.
+  - `ZERO_REG` R255 to R254, `CTRL_SYNC` 0x02 to 0x07, `FAULT_STACK_OVER`
+    4 to 9 and `LERR_CTA_FULL` 4 to 5 (stack list). The program builders
+    and the reference model name registers, opcodes and causes through the
+    package.
+  - `MAX_SIZE_UNITS` 32 to 31 (stack list). The reference model reads the
+    allocation limit from the package.
+  - `BUF_ENTRIES` 2 to 3 and `STARVE_LIMIT` 16 to 32 (stack list). No
+    test measures the buffer depth or the 16-cycle rule of a waiting
+    result-queue head, and only the read-order proof reads the buffer
+    depth, from the package.
+  - `LSU_BLOCK_ID` to another value (load-store unit's list,
+    `tb_lsu_apb_regs`), and `PMT_ENTRIES` 16 to 15, `NUM_MSHRS` 16 to 15,
+    `MSHR_TARGETS` 4 to 3, `L1_WAYS` 4 to 2 and `MEMQ_ENTRIES` 4 to 3
+    (load-store unit's list; `tb_lsu_l1` for the MSHR and way counts). The
+    unit's testbench, its L1 model and its proofs read the package.
+
+  `STACK_DEPTH` 8 to 7 is caught only by the stack RAM's own range
+  assertion and 8 to 16 only by a test that finds its program short of
+  the depth it planned; no test checks that the ninth push faults.
+  `tb_apb_regs` misses a moved `ADDR_POLICY` or a wrong block ID and
+  `tb_lsu_apb_regs` a moved error-address register, which the top-level
+  and load-store unit's APB tests catch. The scheduler and caps proofs
+  read `VAR_OUT_LIMIT` and the control micro-ops' wait rule from the
+  package and pass when either is changed; tests with their own values
+  catch both.
 - The MMA unit's mutant m73 survives and is waived in
   `mutants/waivers.txt`. The waiver rests on an argument from the
   sequencer's pass order, not on an equivalence run.
