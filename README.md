@@ -523,6 +523,17 @@ prove.
   on the last setup phase's decode. The issue stage's block loads its
   select in every cycle with `PSEL` high instead. The load-store unit's
   block decodes in the access phase and has neither fault.
+- The interface specification does not say how a warp's scoreboard
+  entries are counted: that each warp has eight, that a head's sources
+  take entries besides its destination, that two sources naming one
+  register take two, or when an entry is freed. Its section on the
+  outstanding limit even suggests that only destinations count. So a
+  verifier cannot predict a head's issue cycle from the ports while the
+  warp has results in flight or older operands still in a collector. In a
+  one-off probe, one warp with two FMA results in flight issued an ALU
+  micro-op with two sources three cycles after the FMA before it, not one,
+  charging cause 3. The latency tests claim an exact issue cycle only with
+  at most four results in flight and every older micro-op dispatched.
 - The interface specification leaves some APB cases open: the reset values
   of the launch descriptor registers, `PRDATA` on an erroring read or
   outside a read, a non-zero `PSTRB` on a read, and `PENABLE` high while
