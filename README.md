@@ -531,8 +531,8 @@ prove.
   verifier cannot predict a head's issue cycle from the ports while the
   warp has results in flight or older operands still in a collector. In a
   one-off probe, one warp with two FMA results in flight issued an ALU
-  micro-op with two sources three cycles after the FMA before it, not one,
-  charging cause 3. The latency tests claim an exact issue cycle only with
+  micro-op with two sources four cycles after the FMA before it, not in the
+  next cycle, and charged the cycles between to cause 3 and 5. The latency tests claim an exact issue cycle only with
   at most four results in flight and every older micro-op dispatched.
 - The interface specification leaves some APB cases open: the reset values
   of the launch descriptor registers, `PRDATA` on an erroring read or
