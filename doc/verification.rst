@@ -44,10 +44,10 @@ Every model draws random numbers from its own xorshift generator seeded from
      - Return exactly one result 4 (ALU) or 6 (FMA) cycles after each
        dispatch with a destination. Lanes outside the dispatch mask carry
        random data, so a write outside the mask shows up at the next read.
-       The two latencies are the interface specification's, kept in the
-       testbench package. The models never take them from the RTL package,
-       because a wrong latency there would then move the models with the
-       block and no test could see it.
+       The two latencies are those of the interface specification, section
+       Execution ports, kept in the testbench package and not taken from
+       the RTL package, so a wrong package value cannot move the block and
+       the models together.
    * - SFU port
      - Randomized ready and latency, results returned in any order.
    * - LSU port
@@ -367,15 +367,23 @@ Where a test needs another program in the barrier build, the table says so.
        with an independent micro-op between them, and a MOVI overwrites an
        FMA result still to come. Every FMA result must come from the port
        model 6 cycles after its dispatch. A micro-op that reads or
-       overwrites a result of cycle R must issue no earlier than R + 2 and
-       must receive the returned data as its operand. Where the warp waits
-       only for that result (the micro-op buffered by R and at most four
-       results in flight), it must issue exactly in R + 2. An ALU or FMA
-       micro-op with no bank conflict and no other result due in its own
-       result cycle must be dispatched in issue + 3. While no result is
-       due, the ALU and FMA result ports carry random warp, register and
-       data, so a block that takes a result in the wrong cycle writes
-       noise.
+       overwrites a result of cycle R must issue no earlier than R + 2, and
+       a reader must receive the returned data as its operand. An ALU or
+       FMA micro-op must issue exactly in R + 2 when it was buffered by R,
+       its result slot is free of older results, the micro-op
+       before it issued by R, every older micro-op was dispatched by R - 1
+       and at most four results were in flight. An ALU or FMA micro-op must
+       be dispatched exactly in issue + 3 when no other result is due in
+       its own result cycle, it reads no bank twice, every older micro-op
+       was dispatched by issue + 2 and none that reads one of its banks
+       after its issue, at most four results are in flight in issue + 3,
+       and at most two older results to its destination's bank came after
+       issue - 8 or are still to come. The interface specification gives
+       neither the write buffer's depth nor its drain, so these last two
+       bounds are the test's own, chosen so that a write-buffer entry is
+       free. While no result is due, the ALU and FMA result ports carry
+       random warp, register and data, so a block that takes a result in
+       the wrong cycle writes noise.
      -
    * - ``alu_result_latency``
      - The same with a chain of 16 ALU micro-ops, 4 cycles from dispatch to
@@ -1266,7 +1274,8 @@ the seeds of the lists.
 
 The tests ``fma_result_latency``, ``alu_result_latency`` and
 ``alu_fma_result_interleave`` pass under Verilator in both builds at seeds
-1 and 2, in under a second of wall time each. Each of four changes of the
+1 and 2, in under a second of wall time each, and under the simulator in
+both builds at seed 1. Each of four changes of the
 RTL package in a copy of ``rtl/`` (``FMA_LATENCY`` 6 to 5 or 7,
 ``ALU_LATENCY`` 4 to 3 or 5) fails all three tests in the stack build at
 seed 1. With assertions on, the writeback's own assertions
@@ -1476,10 +1485,9 @@ tree, in which all 48 tasks passed. Those of ``read_order.trace`` come from
        busy collectors, a busy collector holds a known unit, no read on a
        bank whose drain is urgent, variable results held until taken. ALU and
        FMA return exactly one result 4 or 6 cycles after each dispatch with a
-       destination; the harness fixes these latencies of the interface
-       specification itself and does not take them from the package. Each
-       task holds one of the SFU, LSU and MMA result ports idle, so every
-       pair of them meets.
+       destination, the interface specification's latencies, not the
+       package's. Each task holds one of the SFU, LSU and MMA result ports
+       idle, so every pair of them meets.
      - Collectors and issue, whose outputs are free inputs here. All three
        result ports active at once: that run passed once in 743 s, and
        ``result_queue.order`` covers the three together at the queue.

@@ -16,8 +16,9 @@ localparam int LAT_EXACT_OUTSTANDING = 4;
 localparam int LAT_EXACT_BANK_WRITES = 2;
 localparam longint LAT_DRAIN_WINDOW = 8;
 
-// Opcode of the testbench's default ALU operation, a ^ b ^ c ^ imm
+// Default operations of the port models: a ^ b ^ c ^ imm, a * b + c + imm
 localparam int LAT_ALU_MIX = 20;
+localparam int LAT_FMA_MIX = 2;
 
 // ALU dispatches one to three cycles after an FMA dispatch are counted, and
 // the interleave must time some at one and at three exactly.
@@ -493,7 +494,7 @@ endfunction
 
 function automatic int unsigned lat_unit_op(cws_builder b, bit fma, int k, int dst,
                                             int src[NUM_SRCS]);
-  int   fma_ops[NUM_SRCS] = '{FMA_MAD, FMA_MSB, 2};
+  int   fma_ops[NUM_SRCS] = '{FMA_MAD, FMA_MSB, LAT_FMA_MIX};
   int   alu_ops[NUM_SRCS] = '{ALU_ADD, ALU_SUB, LAT_ALU_MIX};
   uop_t u;
   if (fma) u = make_op(UNIT_FMA, fma_ops[k%NUM_SRCS], dst, src[0], src[1], src[2], 32'h0101 * k);
@@ -501,10 +502,7 @@ function automatic int unsigned lat_unit_op(cws_builder b, bit fma, int k, int d
   return b.emit(u);
 endfunction
 
-// A chain of dependent results of one unit, each read in the next source
-// position, with every bank as destination. A micro-op of the other unit
-// reads the last, one reads a result with an independent micro-op between,
-// and one overwrites a result.
+// Dependent chain of one unit, then readers and an overwrite
 function automatic cws_program lat_chain_program(int w, bit fma);
   cws_builder b = new();
   int src[NUM_SRCS];
@@ -542,14 +540,9 @@ function automatic cws_program lat_chain_program(int w, bit fma);
 endfunction
 
 // FMA and ALU results of one warp a few cycles apart
-// Each group issues zero to two free micro-ops, then the first result
-// micro-op, zero to three free micro-ops and the second, with the two
-// destinations in one bank or in two. The FMA reads three banks and the
-// ALU the fourth, so the two never wait for each other's reads. A micro-op
-// without a destination reads both results, so the next group starts with
-// nothing in flight. Each group moves its first destination one bank on and
-// past the registers of the group before, which it would otherwise have to
-// wait for as writes after reads.
+// The FMA reads three banks and the ALU the fourth. Each group's
+// destinations are clear of the group before, and a closing reader of
+// both results empties the warp.
 function automatic cws_program lat_interleave_program(int w);
   cws_builder b = new();
   int src[NUM_SRCS];

@@ -532,8 +532,12 @@ prove.
   warp has results in flight or older operands still in a collector. In a
   one-off probe, one warp with two FMA results in flight issued an ALU
   micro-op with two sources four cycles after the FMA before it, not in the
-  next cycle, and charged the cycles between to cause 3 and 5. The latency tests claim an exact issue cycle only with
-  at most four results in flight and every older micro-op dispatched.
+  next cycle, and charged the cycles between to cause 3 and 5. Nor does
+  the specification give the depth or the drain of a bank's write buffer,
+  on which the dispatch cycle depends through write credit. The latency
+  tests claim an exact issue cycle only with at most four results in
+  flight and every older micro-op dispatched, and an exact dispatch cycle
+  only under bounds of their own on the writes to the destination's bank.
 - The interface specification leaves some APB cases open: the reset values
   of the launch descriptor registers, `PRDATA` on an erroring read or
   outside a read, a non-zero `PSTRB` on a read, and `PENABLE` high while
@@ -541,9 +545,10 @@ prove.
 - The testbench's SFU and LSU port models order warps with the simulator's
   own random generator, so a test with variable latency runs differently
   under the two simulators and under different Verilator seeds.
-- Some checkers take a value that the specifications fix from the
-  design's own package, so a wrong value there moves the checker with it.
-  In a one-off run not kept in the tree, each of these one-line package
+- Some checks do not hold a value that the interface specification fixes,
+  either because the checker takes it from the design's own package, so a
+  wrong value there moves the checker with it, or because no test measures
+  it. In a one-off run not kept in the tree, each of these one-line package
   changes, made in a copy of the RTL, passed every test run against it (the
   stack list, the barrier list or the load-store unit's list, and the unit
   testbench named):
