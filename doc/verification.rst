@@ -1268,7 +1268,7 @@ simulator a long test such as ``perf_alu`` or ``perf_divergent`` takes about
 only for its first test.
 
 The ``apb_`` and ``bank_`` tests came with the registered bank compare and
-the APB select registers. On the present tree ``make test`` passed 337 runs
+the APB select registers. On the present tree ``make test`` passed 343 runs
 with two known issues, and each of the new tests passed in both builds at
 the seeds of the lists.
 
@@ -1353,8 +1353,9 @@ The block's properties and the proofs that cover them are:
        ``div_barrier.yield``, ``div_barrier.election`` and
        ``div_barrier.pc_row``.
 
-The run times below come from the last ``make formal`` run of the present
-tree, in which all 48 tasks passed. Those of ``read_order.trace`` come from
+The run times below come from ``make formal`` runs in which all 48 tasks
+passed: those of the ``writeback`` and ``read_order`` tasks from a run on
+the present tree, the others from an earlier run. Those of ``read_order.trace`` come from
 ``make proof-strength``, which alone runs that task.
 
 .. list-table::
@@ -1389,7 +1390,7 @@ tree, in which all 48 tasks passed. Those of ``read_order.trace`` come from
        the divergence unit and control micro-ops, warps 2 and 3, and lanes
        not yet written (their launch value is not checked). Data bits 1 to
        31 of every lane, which no check reads, drop out of the model.
-     - 161 s, 106 s and 57 s
+     - 106 s, 54 s and 38 s
    * - ``read_order.trace``
      - Every check of the three parts above, from reset, in cycles 10 to
        12. It adds nothing to the proof and is run by ``make
@@ -1411,7 +1412,7 @@ tree, in which all 48 tasks passed. Those of ``read_order.trace`` come from
      - Only shows the scenario is reachable, proves nothing about it. With
        the caps at the proof size one variable-latency micro-op at a time
        holds a collector, and the trace needs depth 24 where 22 did before.
-     - 62 s
+     - 41 s
    * - ``rf_bank``
      - (1) for one bank: a read returns the latest earlier write of every
        lane of a tracked row.
@@ -1491,7 +1492,7 @@ tree, in which all 48 tasks passed. Those of ``read_order.trace`` come from
      - Collectors and issue, whose outputs are free inputs here. All three
        result ports active at once: that run passed once in 743 s, and
        ``result_queue.order`` covers the three together at the queue.
-     - 20 s (``no_mma``), 32 s (``no_sfu``) and 33 s (``no_lsu``), against
+     - 12 s (``no_mma``), 15 s (``no_sfu``) and 17 s (``no_lsu``), against
        a limit of 900 s.
    * - ``scheduler.stack`` and ``scheduler.barrier``
      - (4) A warp that stays ready issues within ``NUM_WARPS`` issue cycles

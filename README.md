@@ -585,10 +585,10 @@ prove.
 - The MMA unit's mutant m73 survives and is waived in
   `mutants/waivers.txt`. The waiver rests on an argument from the
   sequencer's pass order, not on an equivalence run.
-- CI time. On eight cores, `.ci/run` on a clean clone of this tree passed
-  in 25 minutes (1,471 s: lint 62 s, elab 3 s, test 1,095 s, formal 174 s,
-  mutants 129 s, coverage 6 s), with another design run sharing the machine
-  for part of the test target, within the aim of about 30. On two cores it
+- CI time. On eight cores, `.ci/run` on a clean clone of this tree (before
+  its last commits, which change only text) passed in 17 minutes (991 s:
+  lint 52 s, elab 3 s, test 688 s, formal 137 s, mutants 104 s, coverage
+  5 s), within the aim of about 30. On two cores it
   was last timed on release 1.1's tree (`taskset -c 0,1`, the other six
   busy with another run): 79 minutes (4,736 s, the test target 3,631 s of
   it), under the aim of 100 minutes. The present tree runs more tests and
