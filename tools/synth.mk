@@ -39,9 +39,11 @@ SYNTH_REPORT_BLOCK := top
 # 10% of the 2,500 ps period, for either block
 SYNTH_SETUP_MARGIN := 250
 # Period that the netlist is built for, in ps: the period less the setup
-# uncertainty and the margin. At the constraints' own clock the synthesis
+# uncertainty, the margin and the flops' setup time (about 30 ps at the slow
+# corner). The synthesis meets this period with a path's arrival, while the
+# report's slack also pays the setup time. At the constraints' own clock it
 # trades every picosecond past zero for area and leaves no margin.
-SYNTH_BUILD_PERIOD := 2150
+SYNTH_BUILD_PERIOD := 2120
 
 ifneq ($(filter lsu mma,$(BLOCK)),)
 SYNTH_TOP := cws_$(BLOCK)
