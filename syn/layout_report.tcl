@@ -18,7 +18,17 @@ set out_dir $::env(REPORTS_DIR)/signoff
 file delete -force $out_dir
 file mkdir $out_dir
 
-load_design $design.odb $design.sdc
+# The constraints under test, not the copy that the flow wrote beside its
+# results. load_design reads the SDC from the results folder, so the file is
+# named relative to it.
+set sdc [file normalize $::env(SDC_FILE)]
+if {![file readable $sdc]} {
+  error "constraints $sdc cannot be read"
+}
+set results [file normalize $::env(RESULTS_DIR)]
+set sdc_from_results [string repeat ../ [expr {[llength [file split $results]] - 1}]][string range $sdc 1 end]
+
+load_design $design.odb $sdc_from_results
 set_propagated_clock [all_clocks]
 
 # Extracted wires of the final step, else the global route's estimate
@@ -75,6 +85,9 @@ foreach inst [$block getInsts] {
 
 set handle [open $out_dir/design.txt w]
 write_figure $handle step $design
+write_figure $handle constraints $sdc
+write_figure $handle time_unit [sta::unit_scaled_suffix time]
+write_figure $handle clocks [llength [all_clocks]]
 write_figure $handle parasitics "\"$parasitics\""
 write_figure $handle nets $signal_nets
 write_figure $handle routed_nets $routed_nets
@@ -110,3 +123,26 @@ foreach corner $::env(CORNERS) {
 
 report_check_types -max_slew -max_capacitance -max_fanout -violators \
   > $out_dir/limits.txt
+
+# Clocks, one a line: name, period and source pins
+set handle [open $out_dir/clocks.txt w]
+foreach clock [all_clocks] {
+  set sources [lmap pin [get_property $clock sources] {get_full_name $pin}]
+  puts $handle "[get_name $clock] [format %.1f [get_property $clock period]] [join $sources]"
+}
+close $handle
+
+# Ports that lack a minimum or maximum delay, and ends that nothing times
+# check_setup skips clock ports and ports held constant, so the ports that
+# the constraints hold constant are listed as well.
+check_setup -verbose -no_input_delay > $out_dir/inputs_without_delay.txt
+check_setup -verbose -no_output_delay > $out_dir/outputs_without_delay.txt
+check_setup -verbose -unconstrained_endpoints > $out_dir/unconstrained_endpoints.txt
+set handle [open $out_dir/constant_ports.txt w]
+foreach port [concat [all_inputs] [all_outputs]] {
+  set pin [sta::get_port_pin $port]
+  if {[sta::pin_case_logic_value $pin] in {0 1}} {
+    puts $handle [get_full_name $port]
+  }
+}
+close $handle
