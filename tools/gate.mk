@@ -15,6 +15,8 @@ EQCHECK_BUDGET_S ?= 3600
 # Threads of the checker; empty leaves the checker's own default
 EQCHECK_THREADS ?=
 EQCHECK_SCRIPT := tools/eqcheck_run.sh
+# Netlists synthesized for the proofs, the layout size also for the routed one's hints
+EQCHECK_NETLIST_SIZES = $(sort $(filter-out routed,$(EQCHECK_SIZES)) $(if $(filter routed,$(EQCHECK_SIZES)),layout))
 
 # Size that is simulated, its test and seed
 GATESIM_SIZE ?= layout
@@ -70,7 +72,7 @@ $(call gate_work,%)/synth/$(GATE_TOP).v: $(GATE_SOURCES)
 
 .PHONY: equivalence gatesim
 
-equivalence: $(if $(BUILD_ERROR),,$(foreach size,$(filter-out routed,$(EQCHECK_SIZES)),$(call gate_work,$(size))/synth/$(GATE_TOP).v))
+equivalence: $(if $(BUILD_ERROR),,$(foreach size,$(EQCHECK_NETLIST_SIZES),$(call gate_work,$(size))/synth/$(GATE_TOP).v))
 	$(call check_build,eqcheck)
 	$(call need,$(SYNTHESIS) $(EQUIVALENCE))
 	@status=0; \

@@ -1,13 +1,14 @@
 #!/usr/bin/env bash
 # Summary of one layout run; fails on any violation or a missing report
-# Usage: pnr_report.sh PNR_DIR SECONDS NEIGHBOUR_LATENCY [DESIGN]
+# Usage: pnr_report.sh PNR_DIR SECONDS NEIGHBOUR_LATENCY DESIGN CLOCK_PERIOD_PS
 set -uo pipefail
 
 dir=$1
 seconds=$2
 neighbour_latency=${3:-}
+design=${4:-}
+stated_period=${5:-}
 platform=asap7
-design=${4:-cws_top}
 reports=$dir/reports/$platform/$design/base
 logs=$dir/logs/$platform/$design/base
 signoff=$reports/signoff
@@ -15,10 +16,17 @@ corners="WC BC"
 status=0
 timing_faults=()
 
+# Faults are also kept in a file, since many checks run in a subshell
+fault_file=$(mktemp)
+trap 'rm -f "$fault_file"' EXIT
+
 fail() {
   echo "pnr: $*" >&2
+  echo "$*" >>"$fault_file"
   status=1
 }
+
+[ -n "$design" ] || { echo "pnr: no design name given" >&2; exit 1; }
 
 # One value from a "name value" line of design.txt
 figure() {
@@ -63,6 +71,31 @@ failing() {
     return
   fi
   awk '/\(VIOLATED\)$/ { n++; s += $(NF - 1) } END { printf "%d %.1f\n", n, s }' "$file"
+}
+
+# Names that one check_setup report lists. Each heading gives a count,
+# which must match the names below it, and any other line fails.
+setup_finds() {
+  local file=$1 count
+  if [ ! -f "$file" ]; then
+    fail "report $file is missing"
+    echo "?"
+    return
+  fi
+  count=$(awk '
+    /^Warning: There (is|are) [0-9]+ / { heading += $4; next }
+    /^  [^ ]/ { names++; next }
+    /^\[(WARNING|INFO) [A-Z]+-[0-9]+\]/ || /^[[:space:]]*$/ { next }
+    { unparsed++ }
+    END { if (unparsed || heading != names) print "?"; else print names + 0 }
+  ' "$file")
+  [ "$count" = "?" ] && fail "$file holds a line that is not understood, or a count that does not match its names"
+  echo "$count"
+}
+
+# First few names of a check_setup report, for the fault message
+setup_names() {
+  awk '/^  [^ ]/ { if (++n <= 5) printf "%s%s", (n > 1 ? ", " : ""), $1 } END { if (n > 5) printf ", ..." }' "$1" 2>/dev/null
 }
 
 if [ ! -s "$signoff/design.txt" ]; then
@@ -149,6 +182,54 @@ else
     || timing_faults+=("the neighbour clock latency of $neighbour_latency ps exceeds the smallest insertion delay, $smallest ps")
 fi
 
+# Clock against the stated period, which comes from the make include
+echo
+time_unit=$(figure time_unit)
+clock_count=$(figure clocks)
+[ "$time_unit" = "ps" ] || fail "the timer reports times in '$time_unit', the checks expect ps"
+if ! [[ $stated_period =~ ^[0-9]+(\.[0-9]+)?$ ]]; then
+  fail "no stated clock period given ('$stated_period')"
+elif [ "$clock_count" != "1" ]; then
+  fail "the constraints define $clock_count clocks, the check expects one"
+elif [ ! -s "$signoff/clocks.txt" ]; then
+  fail "report $signoff/clocks.txt is missing or empty"
+else
+  read -r clock_name clock_period clock_sources <"$signoff/clocks.txt"
+  if ! [[ ${clock_period:-} =~ ^[0-9]+(\.[0-9]+)?$ ]]; then
+    fail "no clock period in $signoff/clocks.txt"
+  else
+    printf '  %-30s %s on %s, %s ps (stated %s ps)\n' "clock" "$clock_name" "${clock_sources:-no port}" \
+      "$clock_period" "$stated_period"
+    awk -v a="$clock_period" -v b="$stated_period" 'BEGIN { exit !(a == b) }' \
+      || timing_faults+=("the clock $clock_name is timed at $clock_period ps, the stated period is $stated_period ps")
+  fi
+fi
+printf '  %-30s %s\n' "constraints" "$(figure constraints)"
+
+# Minimum and maximum delays at every port, and no end left untimed
+inputs_without=$(setup_finds "$signoff/inputs_without_delay.txt")
+outputs_without=$(setup_finds "$signoff/outputs_without_delay.txt")
+unconstrained=$(setup_finds "$signoff/unconstrained_endpoints.txt")
+constant_ports="?"
+if [ -f "$signoff/constant_ports.txt" ]; then
+  constant_ports=$(grep -c . "$signoff/constant_ports.txt")
+else
+  fail "report $signoff/constant_ports.txt is missing"
+fi
+printf '  %-30s %s\n' "inputs missing a delay" "$inputs_without"
+printf '  %-30s %s\n' "outputs missing a delay" "$outputs_without"
+printf '  %-30s %s\n' "unconstrained endpoints" "$unconstrained"
+printf '  %-30s %s\n' "ports held constant" "$constant_ports"
+echo "  Every port but the clock needs a minimum and a maximum delay."
+[ "$inputs_without" = "0" ] \
+  || timing_faults+=("$inputs_without input port(s) lack a minimum or maximum delay ($(setup_names "$signoff/inputs_without_delay.txt"))")
+[ "$outputs_without" = "0" ] \
+  || timing_faults+=("$outputs_without output port(s) lack a minimum or maximum delay ($(setup_names "$signoff/outputs_without_delay.txt"))")
+[ "$unconstrained" = "0" ] \
+  || timing_faults+=("$unconstrained endpoint(s) are unconstrained ($(setup_names "$signoff/unconstrained_endpoints.txt"))")
+[ "$constant_ports" = "0" ] \
+  || timing_faults+=("$constant_ports port(s) are held constant by the constraints, see $signoff/constant_ports.txt")
+
 # Failing ends, the worst few of each corner and side
 for corner in $corners; do
   for side in setup hold; do
@@ -171,7 +252,8 @@ echo
 for fault in "${timing_faults[@]}"; do
   fail "$fault"
 done
-if [ "$status" -ne 0 ]; then
+if [ "$status" -ne 0 ] || [ -s "$fault_file" ]; then
+  echo "pnr: sign-off FAILED" >&2
   exit 1
 fi
-echo "pnr: passed"
+echo "pnr: sign-off passed"

@@ -3,6 +3,19 @@
 SYNTH_SCRIPT := tools/synth.tcl
 SYNTH_REPORT := tools/synth_report.sh
 
+# Plain make synth and make pnr run every block in turn. A BLOCK or
+# DIVERGENCE from the command line or the environment selects one block.
+EVERY_BLOCK := $(and $(filter undefined,$(origin BLOCK)),$(filter undefined,$(origin DIVERGENCE)))
+BLOCK_RUNS := stack barrier lsu mma
+BLOCK_RUN_ARGUMENTS_stack := BLOCK=top DIVERGENCE=stack
+BLOCK_RUN_ARGUMENTS_barrier := BLOCK=top DIVERGENCE=barrier
+BLOCK_RUN_ARGUMENTS_lsu := BLOCK=lsu
+BLOCK_RUN_ARGUMENTS_mma := BLOCK=mma
+BLOCK_RUN_TAG_stack :=
+BLOCK_RUN_TAG_barrier := -barrier
+BLOCK_RUN_TAG_lsu := -lsu
+BLOCK_RUN_TAG_mma := -mma
+
 # Build: DIVERGENCE=stack (the default) or barrier. Each build has its own
 # file list, top parameter and build folders, for synthesis, layout and the
 # netlist checks alike.
@@ -38,6 +51,9 @@ SYNTH_REPORT_BLOCK := top
 # Worst setup slack that a full check asks for, in ps: the architecture's
 # 10% of the 2,500 ps period, for either block
 SYNTH_SETUP_MARGIN := 250
+# Stated clock in ps (400 MHz). The layout report checks the period of the
+# routed design's clock against this figure, not against its own SDC.
+SYNTH_CLOCK_PERIOD := 2500
 # Period that the netlist is built for, in ps: the period less the setup
 # uncertainty, the margin and the flops' setup time (about 30 ps at the slow
 # corner). The synthesis meets this period with a path's arrival, while the
@@ -105,6 +121,30 @@ SYNTH_SETUP_CHECK ?= 1
 
 .PHONY: synth
 
+ifneq ($(EVERY_BLOCK),)
+
+# Every block in its own folder, each run to the end whatever the others
+# give. A SYNTH_DIR from the command line gets one folder a block below it.
+synth_run_dir = $(if $(filter command line,$(origin SYNTH_DIR)),$(SYNTH_DIR)/$(1),build/synth/$(SYNTH_SIZE)$(BLOCK_RUN_TAG_$(1)))
+
+synth:
+	@status=0; summary=; \
+	$(foreach run,$(BLOCK_RUNS), \
+	  start=$$(date +%s); \
+	  rm -f $(call synth_run_dir,$(run))/paths.txt; \
+	  if $(MAKE) --no-print-directory synth $(BLOCK_RUN_ARGUMENTS_$(run)) SYNTH_DIR=$(call synth_run_dir,$(run)); \
+	  then verdict=passed; else verdict=FAILED; status=1; fi; \
+	  worst=$$(awk '/^Endpoint / { print $$NF; exit }' $(call synth_run_dir,$(run))/paths.txt 2>/dev/null); \
+	  summary="$$summary$$(printf '\n  %-8s worst setup slack %9s ps  %-7s %5d s' \
+	    $(run) "$${worst:-?}" $$verdict $$(( $$(date +%s) - start )))"; \
+	  echo;) \
+	echo "synth: every block, $(SYNTH_SIZE) size, at least $(SYNTH_SETUP_MARGIN) ps of setup slack"; \
+	printf '%s\n' "$${summary#?}"; \
+	if [ $$status -ne 0 ]; then echo "synth: FAILED"; exit 1; fi; \
+	echo "synth: passed"
+
+else
+
 synth:
 	$(call check_build,synth)
 	@command -v $(SYNTHESIS) >/dev/null 2>&1 || { echo "synth: $(SYNTHESIS) is not on PATH" >&2; exit 1; }
@@ -126,3 +166,5 @@ synth:
 	  || { tail -n 20 $(SYNTH_DIR)/synth.log >&2; echo "synth: FAILED, see $(SYNTH_DIR)/synth.log" >&2; exit 1; }; \
 	bash $(SYNTH_REPORT) $(SYNTH_DIR) $(SYNTH_DIR)/synth.log $$(( $$(date +%s) - start )) $(SYNTH_SETUP_CHECK) \
 	  $(SYNTH_REPORT_BLOCK) $(SYNTH_SETUP_MARGIN)
+
+endif
