@@ -231,28 +231,52 @@ reported as known issues and do not fail `make test`. Any other failure, a
 missing file, a build error, or finding no test fails it. Build output goes to
 `build/`.
 
-`make synth` synthesizes and times the full size. `make pnr` lays out the
-whole block at the layout size, `make equivalence` proves the synthesized
-netlists and the routed netlist of the last layout equal to the RTL, and
-`make gatesim` runs the netlist in the simulator. Each of them takes
-`DIVERGENCE=barrier` for the barrier build (the stack build is the default),
-`BLOCK=lsu` for the load-store unit and `BLOCK=mma` for the
-matrix-multiply-accumulate unit. `make proof-strength` runs the
-read-order and writeback proofs, the load-store unit's MSHR and fill proofs
-and the MMA unit's credit and pass proofs against their planted bugs. These
-run outside CI. The tools, their versions and the
-step each one runs are listed in [tools/README.rst](tools/README.rst).
+`make synth` synthesizes and times every block at the full size in turn:
+the issue stage's stack build, its barrier build, the load-store unit and
+the matrix-multiply-accumulate unit. It runs all four even when one fails,
+ends with one line a block giving its worst setup slack and verdict, and
+fails if any block keeps less than 250 ps of setup slack. `make pnr` takes
+every block in turn through four steps: the layout, its sign-off checks,
+the equivalence proof of the routed netlist against the RTL, and the
+simulation of the synthesized netlist (one test, and the reset check from
+unknown state). It ends with one line a block and step and fails if any
+step of any block fails or cannot run. The sign-off fails on an unrouted
+net, a router DRC violation, negative setup or hold slack at the slow (WC)
+or fast (BC) corner, a clock period other than 2,500 ps, a port other than
+the clock without both a minimum and a maximum delay, an unconstrained
+endpoint, or a report that cannot be read. `DIVERGENCE=stack` or
+`DIVERGENCE=barrier` selects one build of the issue stage, and `BLOCK=lsu`
+or `BLOCK=mma` one companion unit, for either target, and `make pnr` then
+runs the same four steps for that block alone. `make equivalence` proves the
+synthesized netlists and the routed netlist of the last layout equal to the
+RTL, and `make gatesim` runs the netlist in the simulator. Both take the
+same variables and run the stack build when given none. `make
+proof-strength` runs the read-order and writeback proofs, the load-store
+unit's MSHR and fill proofs and the MMA unit's credit and pass proofs
+against their planted bugs. These run outside CI. The tools, their versions
+and the step each one runs are listed in [tools/README.rst](tools/README.rst).
 
-The layout runs at 8 warps and 16 lanes from the same configuration as the
-full size, selected by the define `CWS_SIZE_LAYOUT`, and lays out each build
-whole from one configuration and one SDC. The load-store unit is laid out
-alone at 16 lanes and 16 shared banks, with its four L1 data arrays as
-`fakeram7_256x256` macros and its shared banks as 16 `fakeram7_256x32`
-macros, from `syn/lsu_config.mk` and its own SDC. The
-matrix-multiply-accumulate unit is laid out alone at 16 lanes, with no
-macros, from `syn/mma_config.mk` and its own SDC. The netlists of every
-block are synthesized for 2,150 ps, the period less its uncertainty and the
-10% margin, and every report times them at 2,500 ps. The formal proofs run at
+Every block is past 40,000 cells at the full size (about 435,000 for the
+stack build, 561,000 for the barrier build, 387,000 for the load-store unit
+and 104,000 for the MMA unit), so each is laid out at a reduced size from
+one configuration and one SDC. A reduced size changes only counts and widths
+that the packages give, such as warps, lanes and bank rows, so every unit of
+each block is in its layout. The issue stage is laid out whole at 8 warps
+and 16 lanes, selected by the define `CWS_SIZE_LAYOUT`, each build from
+`syn/config.mk` and `syn/layout.sdc`, with its register-file banks as
+`fakeram7_128x64` macros. The load-store unit is laid out alone at 16 lanes and 16 shared
+banks, with its four L1 data arrays as `fakeram7_256x256` macros and its
+shared banks as 16 `fakeram7_256x32` macros, from `syn/lsu_config.mk` and
+its own SDC. The matrix-multiply-accumulate unit is laid out alone at
+16 lanes, with no macros, from `syn/mma_config.mk` and its own SDC. The
+layout-size netlists hold about 234,000 cells (stack), 260,000 (barrier),
+199,000 (load-store unit) and 53,000 (MMA unit). The netlists of every
+block are synthesized for 2,120 ps, the period less its uncertainty, the
+10% margin and about 30 ps of flop setup time, and every report times them
+at 2,500 ps. With two synthesis threads, `make synth` took about 6 minutes
+for all four blocks. On two cores, `make pnr BLOCK=mma` took about
+5 minutes and `make pnr BLOCK=lsu` about 20 minutes. The issue stage's
+layouts were not timed for these figures. The formal proofs run at
 4 warps, 4 lanes, 2 banks and 2 collectors, and the load-store unit's at
 4 lanes, 16-byte lines, 2 sets of 2 ways, 2 MSHRs of 2 targets and 2 table
 entries (`CWS_SIZE_PROOF`).
