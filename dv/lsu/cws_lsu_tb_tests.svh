@@ -1925,6 +1925,1172 @@ task automatic test_mem_resp_ready_bound();
   final_checks();
 endtask
 
+// Fault records and register reads with values worked out from the
+// specification alone, not from the reference model
+
+typedef struct {
+  bit       valid;
+  lsu_err_e cause;
+  int       lane;
+  word_t    addr;
+} spec_fault_t;
+
+// One APB transfer of a back-to-back run and what the port returned
+typedef struct {
+  bit                    write;
+  logic [APB_ADDR_W-1:0] addr;
+  logic [31:0]           wdata;
+  logic [3:0]            strb;
+  longint                access_cycle;
+  logic                  ready;
+  logic [31:0]           rdata;
+  logic                  err;
+} apb_xfer_t;
+
+// Register values as the specification gives them for one cycle
+typedef struct {
+  bit          l1_enable;
+  bit          count_enable;
+  logic [31:0] status;
+  logic [31:0] pc;
+  logic [31:0] addr;
+  logic [31:0] count;
+  logic [31:0] counters[8];
+} reg_shadow_t;
+
+apb_xfer_t apb_xfers[$];
+
+localparam logic [OPCODE_W-1:0] UNKNOWN_OPCODES[16] = '{
+    8'h03,
+    8'h06,
+    8'h07,
+    8'h0B,
+    8'h0C,
+    8'h0E,
+    8'h0F,
+    8'h13,
+    8'h16,
+    8'h1C,
+    8'h26,
+    8'h28,
+    8'h2A,
+    8'h30,
+    8'h42,
+    8'hFF
+};
+
+// Immediates whose add carries across byte boundaries and out of bit 31
+localparam word_t CARRY_IMMS[12] = '{
+    32'h0000_0000,
+    32'hFFFF_FFFF,
+    32'h0000_00FF,
+    32'h0000_FFFF,
+    32'h00FF_FFFF,
+    32'h8000_0000,
+    32'hFFFF_FF01,
+    32'h7FFF_FFFF,
+    32'h0101_0101,
+    32'hFFFF_8000,
+    32'h8080_8080,
+    32'h0000_0001
+};
+
+localparam logic [APB_ADDR_W-1:0] MAPPED_REGS[16] = '{
+    LSU_ADDR_ID,
+    LSU_ADDR_CONFIG,
+    LSU_ADDR_INVALIDATE,
+    LSU_ADDR_ERR_STATUS,
+    LSU_ADDR_ERR_PC,
+    LSU_ADDR_ERR_ADDR,
+    LSU_ADDR_ERR_COUNT,
+    LSU_ADDR_COUNTER_CTRL,
+    LSU_ADDR_UOPS,
+    LSU_ADDR_LINE_ACCESSES,
+    LSU_ADDR_HITS,
+    LSU_ADDR_MISSES,
+    LSU_ADDR_MERGES,
+    LSU_ADDR_MSHR_FULL,
+    LSU_ADDR_MEM_STALL,
+    LSU_ADDR_SHARED_REPLAY
+};
+
+// Unmapped words next to mapped ones, and aliases of mapped words in the
+// upper address bits
+localparam logic [APB_ADDR_W-1:0] UNMAPPED_REGS[12] = '{
+    12'h00C,
+    12'h024,
+    12'h028,
+    12'h02C,
+    12'h050,
+    12'h0FC,
+    12'h100,
+    12'h410,
+    12'h430,
+    12'h800,
+    12'h81C,
+    12'hFFC
+};
+
+// Opcode table of the specification
+function automatic bit spec_opcode_known(logic [OPCODE_W-1:0] opcode);
+  case (opcode)
+    8'h00, 8'h01, 8'h02, 8'h04, 8'h05, 8'h08, 8'h09, 8'h0A, 8'h10, 8'h11, 8'h12, 8'h14, 8'h15,
+        8'h18, 8'h19, 8'h1A, 8'h20, 8'h21, 8'h22, 8'h24, 8'h25:
+    return 1'b1;
+    default: return 1'b0;
+  endcase
+endfunction
+
+// Lowest faulted lane with its cause and address
+function automatic spec_fault_t spec_fault(req_item_t it);
+  spec_fault_t f;
+  int size = 1 << it.disp.opcode[1:0];
+  bit shared = it.disp.opcode[4];
+  f.valid = 1'b0;
+  f.cause = LSU_ERR_NONE;
+  f.lane  = 0;
+  f.addr  = '0;
+  if (!spec_opcode_known(it.disp.opcode)) begin
+    f.valid = 1'b1;
+    f.cause = LSU_ERR_OPCODE;
+    for (int l = NUM_LANES - 1; l >= 0; l--) if (it.disp.mask[l]) f.lane = l;
+    f.addr = it.ops[0][f.lane] + it.disp.imm;
+    return f;
+  end
+  for (int l = 0; l < NUM_LANES; l++) begin
+    word_t a;
+    a = it.ops[0][l] + it.disp.imm;
+    if (!it.disp.mask[l]) continue;
+    if (shared && a >= word_t'(SHARED_BYTES)) f.cause = LSU_ERR_RANGE;
+    else if ((a & word_t'(size - 1)) != 0) f.cause = LSU_ERR_MISALIGNED;
+    else continue;
+    f.valid = 1'b1;
+    f.lane  = l;
+    f.addr  = a;
+    return f;
+  end
+  return f;
+endfunction
+
+function automatic logic [31:0] status_word(spec_fault_t f, logic [WARP_W-1:0] warp);
+  logic [31:0] s = '0;
+  if (!f.valid) return s;
+  s[0] = 1'b1;
+  s[3:1] = 3'(f.cause);
+  s[8+:WARP_W] = warp;
+  s[16+:LANE_W] = LANE_W'(f.lane);
+  return s;
+endfunction
+
+// Micro-op with the given byte addresses and immediate, src0 taking the
+// difference
+function automatic req_item_t fault_uop(int w, logic [OPCODE_W-1:0] opcode, lanes_t mask,
+                                        lane_words_t addr, word_t imm);
+  req_item_t it;
+  it.disp = '0;
+  it.disp.warp = WARP_W'(w % NUM_WARPS);
+  it.disp.opcode = opcode;
+  it.disp.mask = mask;
+  it.disp.imm = imm;
+  it.disp.dst_en = !(spec_opcode_known(opcode) && opcode[3]);
+  it.ops = '0;
+  for (int l = 0; l < NUM_LANES; l++) begin
+    it.ops[0][l] = addr[l] - imm;
+    it.ops[1][l] = rng.next();
+    it.ops[2][l] = rng.next();
+  end
+  it.gap = 0;
+  it.not_before = 0;
+  return it;
+endfunction
+
+// Misaligned address for an access of size bytes, near byte and word
+// boundaries across the whole space
+function automatic word_t misaligned_target(int size, int k);
+  word_t bases[8] = '{
+      32'h0000_0000,
+      32'h0000_00FC,
+      32'h0000_FFFC,
+      32'h00FF_FFFC,
+      32'h7FFF_FFFC,
+      32'h8000_0000,
+      32'hFFFF_FFFC,
+      GLOBAL_BASE + 32'h7C
+  };
+  int offset = (size == 2) ? 1 + 2 * ((k / 8) % 2) : 1 + (k / 8) % 3;
+  return bases[k%8] + word_t'(offset);
+endfunction
+
+// Word-aligned shared address at or above the shared size
+function automatic word_t range_target(int k);
+  int low = $clog2(SHARED_BYTES);
+  int b = low + (k * 7) % (32 - low);
+  word_t a = word_t'(1) << b;
+  case (k % 4)
+    0: return a;
+    1: return a | word_t'(SHARED_BYTES - 4);
+    2: return 32'hFFFF_FFFC << (b - 2);
+    default: return word_t'(SHARED_BYTES) + word_t'(4 * (k % 8));
+  endcase
+endfunction
+
+// Misaligned shared address below the shared size
+function automatic word_t shared_misaligned(int size, int lane, int k);
+  int row = (k % 2) ? SHARED_ROWS - 1 : k % SHARED_ROWS;
+  int offset = (size == 2) ? 1 + 2 * ((k / 2) % 2) : 1 + (k / 2) % 3;
+  return shared_addr(lane, row, offset);
+endfunction
+
+function automatic word_t global_good(int lane, int k);
+  return line_addr(1000 + k % 64) + word_t'((lane % LINE_WORDS) * WORD_BYTES);
+endfunction
+
+// Stimulus of one fault case: lane p is the lowest faulted lane, with
+// good or masked-off faulting lanes below it and other causes above it
+function automatic req_item_t fault_variant(int v, int p, int k, output lsu_err_e cause);
+  logic [OPCODE_W-1:0] global_loads[6] = '{
+      LSU_LD_U16,
+      LSU_LD_32,
+      LSU_LD_S16,
+      LSU_LDCG_U16,
+      LSU_LDCG_32,
+      LSU_LDCG_S16
+  };
+  logic [OPCODE_W-1:0] shared_ops[8] = '{
+      LSU_LDS_U8,
+      LSU_LDS_32,
+      LSU_STS_8,
+      LSU_STS_32,
+      LSU_LDS_S16,
+      LSU_STS_16,
+      LSU_LDS_U16,
+      LSU_LDS_S8
+  };
+  logic [OPCODE_W-1:0] shared_wide[5] = '{
+      LSU_LDS_U16,
+      LSU_LDS_32,
+      LSU_STS_16,
+      LSU_STS_32,
+      LSU_LDS_S16
+  };
+  logic [OPCODE_W-1:0] byte_ops[4] = '{LSU_LD_U8, LSU_ST_8, LSU_LDCG_S8, LSU_LD_S8};
+  logic [OPCODE_W-1:0] opcode;
+  lane_words_t addr;
+  lanes_t mask = '1;
+  word_t imm = CARRY_IMMS[(k+v)%12];
+  bit low_masked = ((k + v) % 2) == 1 || v == 5 || v == 6;
+  int size;
+  cause = LSU_ERR_MISALIGNED;
+  case (v)
+    0: opcode = global_loads[k%6];
+    1: opcode = (k % 2) ? LSU_ST_32 : LSU_ST_16;
+    2: opcode = shared_ops[k%8];
+    3, 4: opcode = shared_wide[(k+v)%5];
+    5, 6: opcode = UNKNOWN_OPCODES[(k+v)%16];
+    default: opcode = (k % 2) ? byte_ops[(k/2)%4] : LSU_LDS_32;
+  endcase
+  size = 1 << opcode[1:0];
+  for (int l = 0; l < NUM_LANES; l++) begin
+    bit shared = opcode[4];
+    word_t good = shared ? shared_addr(l, k) : global_good(l, k);
+    word_t bad = shared ? range_target(k + l) : misaligned_target(size < 2 ? 2 : size, k + l);
+    if (l < p) begin
+      addr[l] = low_masked ? bad : good;
+      mask[l] = !low_masked;
+    end else if (l > p) begin
+      case ((l + k) % 3)
+        0: addr[l] = good;
+        1: addr[l] = shared ? shared_misaligned(size < 2 ? 2 : size, l, k) : bad;
+        default: addr[l] = bad;
+      endcase
+      if (v == 3) addr[l] = range_target(k + l);
+      if (v == 6) mask[l] = rng.next() & 1;
+    end
+  end
+  case (v)
+    0, 1: addr[p] = misaligned_target(size, k);
+    2: begin
+      addr[p] = range_target(k);
+      cause   = LSU_ERR_RANGE;
+    end
+    3: addr[p] = shared_misaligned(size, p, k);
+    4: begin
+      addr[p] = range_target(k) + word_t'(size == 2 ? 1 : 1 + k % 3);
+      cause   = LSU_ERR_RANGE;
+    end
+    5, 6: begin
+      addr[p] = (k % 2) ? global_good(p, k) : misaligned_target(4, k);
+      cause   = LSU_ERR_OPCODE;
+    end
+    default: begin
+      // No fault: a byte access at an odd address, or a shared word whose
+      // address is in range only once the carry out of bit 31 is dropped
+      addr[p] = (k % 2) ? misaligned_target(2, k) : shared_addr(p, SHARED_ROWS - 1);
+      if (k % 2 == 0) imm = 32'hFFFF_FFFF - word_t'(4 * (k % 8));
+      for (int l = 0; l < NUM_LANES; l++) begin
+        if (l == p) continue;
+        addr[l] = (k % 2) ? global_good(l, k) : shared_addr(l, k);
+      end
+      mask  = '1;
+      cause = LSU_ERR_NONE;
+    end
+  endcase
+  if (v == 5) mask = lanes_t'('1) << p;
+  if (v == 6) mask[p] = 1'b1;
+  return fault_uop(k + v, opcode, mask, addr, imm);
+endfunction
+
+// APB transfers
+function automatic apb_xfer_t apb_rd(logic [APB_ADDR_W-1:0] addr);
+  apb_xfer_t x;
+  x.write = 1'b0;
+  x.addr = addr;
+  x.wdata = '0;
+  x.strb = '0;
+  x.access_cycle = -1;
+  x.ready = 1'b0;
+  x.rdata = '0;
+  x.err = 1'b0;
+  return x;
+endfunction
+
+function automatic apb_xfer_t apb_wr(logic [APB_ADDR_W-1:0] addr, logic [31:0] data,
+                                     logic [3:0] strb = 4'hF);
+  apb_xfer_t x = apb_rd(addr);
+  x.write = 1'b1;
+  x.wdata = data;
+  x.strb  = strb;
+  return x;
+endfunction
+
+// While PSEL is low the other pins carry noise
+task automatic apb_idle_pins();
+  paddr  <= APB_ADDR_W'(rng.next());
+  pwrite <= 1'(rng.next());
+  pwdata <= rng.next();
+  pstrb  <= 4'(rng.next());
+  pprot  <= 3'(rng.next());
+endtask
+
+// Runs apb_xfers back to back, each setup phase right after the previous
+// access phase. With now set, the first setup phase is in the current
+// cycle.
+task automatic apb_run(bit now = 0);
+  if (!now) @(negedge clk);
+  for (int i = 0; i < apb_xfers.size(); i++) begin
+    apb_xfer_t x = apb_xfers[i];
+    psel <= 1'b1;
+    penable <= 1'b0;
+    pwrite <= x.write;
+    paddr <= x.addr;
+    pwdata <= x.write ? x.wdata : 32'(rng.next());
+    pstrb <= x.write ? x.strb : 4'h0;
+    pprot <= 3'(rng.next());
+    @(negedge clk);
+    penable <= 1'b1;
+    x.access_cycle = cycle;
+    #1;
+    x.ready = pready;
+    x.rdata = prdata;
+    x.err = pslverr;
+    apb_xfers[i] = x;
+    @(negedge clk);
+  end
+  psel <= 1'b0;
+  penable <= 1'b0;
+  apb_idle_pins();
+endtask
+
+function automatic void apb_check(apb_xfer_t x, bit expect_err, bit check_data,
+                                  logic [31:0] expect_data, string what);
+  string kind = x.write ? "write" : "read";
+  if (x.ready !== 1'b1)
+    fail($sformatf(
+         "%s: %s %03h in cycle %0d, PREADY low in the access phase",
+         what,
+         kind,
+         x.addr,
+         x.access_cycle
+         ));
+  if (x.err !== expect_err)
+    fail($sformatf(
+         "%s: %s %03h in cycle %0d, PSLVERR %b, expected %b",
+         what,
+         kind,
+         x.addr,
+         x.access_cycle,
+         x.err,
+         expect_err
+         ));
+  else if (check_data && !expect_err && x.rdata !== expect_data)
+    fail($sformatf(
+         "%s: read %03h in cycle %0d returns %08h, expected %08h",
+         what,
+         x.addr,
+         x.access_cycle,
+         x.rdata,
+         expect_data
+         ));
+endfunction
+
+function automatic bit reg_mapped(logic [APB_ADDR_W-1:0] addr);
+  foreach (MAPPED_REGS[i]) if (MAPPED_REGS[i] == addr) return 1'b1;
+  return 1'b0;
+endfunction
+
+function automatic bit reg_writable(logic [APB_ADDR_W-1:0] addr);
+  return addr == LSU_ADDR_CONFIG || addr == LSU_ADDR_INVALIDATE || addr == LSU_ADDR_ERR_STATUS
+      || addr == LSU_ADDR_COUNTER_CTRL;
+endfunction
+
+function automatic int counter_index(logic [APB_ADDR_W-1:0] addr);
+  if (addr < LSU_ADDR_UOPS || addr > LSU_ADDR_SHARED_REPLAY) return -1;
+  return int'(addr - LSU_ADDR_UOPS) / 4;
+endfunction
+
+function automatic logic [31:0] shadow_read(reg_shadow_t s, logic [APB_ADDR_W-1:0] addr);
+  case (addr)
+    LSU_ADDR_ID: return LSU_BLOCK_ID;
+    LSU_ADDR_CONFIG: return 32'(s.l1_enable);
+    LSU_ADDR_ERR_STATUS: return s.status;
+    LSU_ADDR_ERR_PC: return s.pc;
+    LSU_ADDR_ERR_ADDR: return s.addr;
+    LSU_ADDR_ERR_COUNT: return s.count;
+    LSU_ADDR_COUNTER_CTRL: return 32'(s.count_enable);
+    default: return counter_index(addr) >= 0 ? s.counters[counter_index(addr)] : 32'h0;
+  endcase
+endfunction
+
+// Checks apb_xfers against the shadow, which takes each effective write
+// in turn. Nothing else may change the registers meanwhile.
+function automatic void shadow_check(ref reg_shadow_t s, input string what);
+  foreach (apb_xfers[i]) begin
+    apb_xfer_t x = apb_xfers[i];
+    if (!x.write) begin
+      bit err = !reg_mapped(x.addr);
+      apb_check(x, err, 1'b1, shadow_read(s, x.addr), what);
+    end else begin
+      bit err = !reg_mapped(x.addr) || !reg_writable(x.addr) || x.strb != 4'hF;
+      apb_check(x, err, 1'b0, '0, what);
+      if (err) continue;
+      case (x.addr)
+        LSU_ADDR_CONFIG: s.l1_enable = x.wdata[0];
+        LSU_ADDR_COUNTER_CTRL: begin
+          s.count_enable = x.wdata[0];
+          if (x.wdata[1]) foreach (s.counters[c]) s.counters[c] = '0;
+        end
+        LSU_ADDR_ERR_STATUS:
+        if (x.wdata[0]) begin
+          s.status = '0;
+          s.pc = '0;
+          s.addr = '0;
+          s.count = '0;
+        end
+        default: ;
+      endcase
+    end
+  end
+endfunction
+
+// Shadow of the registers read one at a time on an idle unit
+task automatic shadow_load(output reg_shadow_t s);
+  logic [31:0] data;
+  wait_idle();
+  apb_read(LSU_ADDR_CONFIG, data);
+  s.l1_enable = data[0];
+  apb_read(LSU_ADDR_COUNTER_CTRL, data);
+  s.count_enable = data[0];
+  apb_read(LSU_ADDR_ERR_STATUS, s.status);
+  apb_read(LSU_ADDR_ERR_PC, s.pc);
+  apb_read(LSU_ADDR_ERR_ADDR, s.addr);
+  apb_read(LSU_ADDR_ERR_COUNT, s.count);
+  foreach (s.counters[c]) apb_read(LSU_ADDR_UOPS + APB_ADDR_W'(4 * c), s.counters[c]);
+endtask
+
+// The event of one micro-op, in the cycle its result was taken
+function automatic void check_event(req_item_t it, int unsigned pc, string what);
+  spec_fault_t f = spec_fault(it);
+  done_t d = find_done(pc);
+  int n = 0;
+  if (d.uop == null) begin
+    fail($sformatf("%s: no result for pc %0d", what, pc));
+    return;
+  end
+  foreach (error_log[i]) begin
+    if (error_log[i].pc != pc) continue;
+    n++;
+    if (!f.valid) fail($sformatf("%s: error event for pc %0d, which has no fault", what, pc));
+    else if (error_log[i].cycle != d.taken_cycle || error_log[i].warp !== it.disp.warp
+             || error_log[i].cause !== 3'(f.cause))
+      fail($sformatf(
+           "%s: event of pc %0d in cycle %0d warp %0d cause %0d, expected cycle %0d warp %0d cause %0d",
+           what,
+           pc,
+           error_log[i].cycle,
+           error_log[i].warp,
+           error_log[i].cause,
+           d.taken_cycle,
+           it.disp.warp,
+           f.cause
+           ));
+  end
+  if (f.valid && n != 1)
+    fail($sformatf("%s: %0d error events for pc %0d, expected 1", what, n, pc));
+endfunction
+
+// ERR_STATUS, ERR_PC, ERR_ADDR and ERR_COUNT back to back, then the clear
+task automatic expect_error_regs(spec_fault_t f, logic [WARP_W-1:0] warp, int unsigned pc,
+                                 longint count, bit clear, string what);
+  apb_xfers.delete();
+  apb_xfers.push_back(apb_rd(LSU_ADDR_ERR_STATUS));
+  apb_xfers.push_back(apb_rd(LSU_ADDR_ERR_PC));
+  apb_xfers.push_back(apb_rd(LSU_ADDR_ERR_ADDR));
+  apb_xfers.push_back(apb_rd(LSU_ADDR_ERR_COUNT));
+  if (clear) apb_xfers.push_back(apb_wr(LSU_ADDR_ERR_STATUS, 32'h1));
+  apb_run();
+  apb_check(apb_xfers[0], 1'b0, 1'b1, status_word(f, warp), {what, ", ERR_STATUS"});
+  apb_check(apb_xfers[1], 1'b0, 1'b1, f.valid ? pc : 32'h0, {what, ", ERR_PC"});
+  apb_check(apb_xfers[2], 1'b0, 1'b1, f.valid ? f.addr : 32'h0, {what, ", ERR_ADDR"});
+  apb_check(apb_xfers[3], 1'b0, 1'b1, f.valid ? 32'(count) : 32'h0, {what, ", ERR_COUNT"});
+endtask
+
+// One micro-op alone, then its event and the first-error registers
+task automatic fault_case(req_item_t it, string what);
+  int unsigned pc;
+  wait_idle();
+  pc = next_pc;
+  send_wait(it);
+  check_event(it, pc, what);
+  expect_error_regs(spec_fault(it), it.disp.warp, pc, 0, 1'b1, what);
+endtask
+
+// The first-fault record with the lowest faulted lane at every position,
+// for every cause
+task automatic test_fault_record();
+  int rounds = (NUM_LANES < 32) ? 32 / NUM_LANES : 1;
+  start_clean();
+  for (int p = 0; p < NUM_LANES; p++) begin
+    for (int r = 0; r < rounds; r++) begin
+      int k = r * NUM_LANES + p;
+      for (int v = 0; v < 8; v++) begin
+        lsu_err_e cause;
+        req_item_t it = fault_variant(v, p, k, cause);
+        spec_fault_t f = spec_fault(it);
+        string what = $sformatf(
+            "fault record lane %0d case %0d/%0d opcode %02h imm %08h",
+            p,
+            v,
+            k,
+            it.disp.opcode,
+            it.disp.imm
+        );
+        // The stimulus itself must give the intended lane and cause
+        if (f.valid != (cause != LSU_ERR_NONE) || (f.valid && (f.lane != p || f.cause != cause)))
+          fail($sformatf("%s: testbench gives lane %0d cause %0d", what, f.lane, f.cause));
+        fault_case(it, what);
+      end
+    end
+  end
+
+  // An unknown opcode with an empty mask records lane 0 and its address,
+  // and a known one with an empty mask records nothing
+  foreach (CARRY_IMMS[i]) begin
+    lane_words_t a;
+    for (int l = 0; l < NUM_LANES; l++) a[l] = misaligned_target(4, i + l);
+    fault_case(fault_uop(i, UNKNOWN_OPCODES[i], '0, a, CARRY_IMMS[i]), $sformatf(
+               "empty mask, unknown opcode %02h", UNKNOWN_OPCODES[i]));
+    fault_case(fault_uop(i, (i % 2) ? LSU_LD_32 : LSU_STS_16, '0, a, CARRY_IMMS[i]),
+               "empty mask, known opcode");
+  end
+  final_checks();
+endtask
+
+// Faulting micro-op of a back-to-back sequence, some with lanes that
+// access memory, some without a fault
+function automatic req_item_t sequence_uop(int i);
+  int q = (i * 5 + i / 7) % NUM_LANES;
+  lane_words_t a;
+  lanes_t mask = '1;
+  logic [OPCODE_W-1:0] opcode;
+  for (int l = 0; l < NUM_LANES; l++) a[l] = global_good(l, i);
+  case (i % 6)
+    0: begin
+      opcode = UNKNOWN_OPCODES[i%16];
+      mask   = lanes_t'({rng.next(), rng.next()}) | (lanes_t'(1) << q);
+    end
+    1: begin
+      opcode = LSU_LD_32;
+      a[q]   = misaligned_target(4, i);
+    end
+    2: begin
+      opcode = LSU_LDS_32;
+      for (int l = 0; l < NUM_LANES; l++) a[l] = shared_addr(l, i);
+      a[q] = range_target(i);
+    end
+    3: begin
+      opcode = LSU_ST_16;
+      a[q]   = misaligned_target(2, i);
+    end
+    4: opcode = LSU_LD_32;
+    default: begin
+      opcode = LSU_STS_32;
+      for (int l = 0; l < NUM_LANES; l++) a[l] = shared_addr(l, i);
+      a[q] = range_target(i) + 2;
+    end
+  endcase
+  return fault_uop(i, opcode, mask, a, CARRY_IMMS[i%12]);
+endfunction
+
+// First error and count of the events of pcs base to base + n - 1 from
+// cycle from on, checked against the registers
+task automatic expect_first_of(req_item_t items[$], int unsigned base, longint from, bit clear,
+                               string what);
+  longint first_cycle = -1;
+  int first = -1;
+  int events = 0;
+  spec_fault_t none;
+  none.valid = 1'b0;
+  foreach (items[i]) begin
+    done_t d = find_done(base + i);
+    if (d.uop == null || !spec_fault(items[i]).valid || d.taken_cycle < from) continue;
+    events++;
+    if (first < 0 || d.taken_cycle < first_cycle) begin
+      first = i;
+      first_cycle = d.taken_cycle;
+    end
+  end
+  if (first < 0) expect_error_regs(none, '0, 0, 0, clear, what);
+  else
+    expect_error_regs(spec_fault(items[first]), items[first].disp.warp, base + first, events - 1,
+                      clear, what);
+endtask
+
+// Faulting micro-ops back to back, and faults around an ERR_STATUS clear
+task automatic test_fault_sequences();
+  int offsets[7][$] = '{'{-1}, '{0}, '{1}, '{2}, '{-1, 0}, '{0, 1}, '{-2, -1, 0, 1, 2}};
+  start_clean();
+
+  // Back to back, with the result port ready, then held and released so
+  // that the events fall in consecutive cycles, then with random ready
+  for (int round = 0; round < 3; round++) begin
+    req_item_t   items[$];
+    int unsigned base;
+    wait_idle();
+    base = next_pc;
+    for (int i = 0; i < 18; i++) items.push_back(sequence_uop(18 * round + i));
+    result_ready_pct = (round == 2) ? 50 : 100;
+    result_hold = (round == 1);
+    foreach (items[i]) send(items[i]);
+    if (round == 1) begin
+      wait_accepted(accepted + PMT_ENTRIES);
+      wait_cycles(40);
+      result_hold = 1'b0;
+    end
+    wait_idle();
+    foreach (items[i]) check_event(items[i], base + i, $sformatf("sequence %0d uop %0d", round, i));
+    expect_first_of(items, base, 0, 1'b1, $sformatf("sequence %0d", round));
+  end
+  result_ready_pct = 100;
+
+  // Events in given cycles around a clear whose access phase is in cycle C.
+  // Results are held until the first event's cycle and then taken one per
+  // cycle.
+  foreach (offsets[c]) begin
+    req_item_t items[$];
+    int unsigned base;
+    longint clear_cycle;
+    if (offsets[c].size() > PMT_ENTRIES) continue;
+    // An earlier record for the clear to remove
+    send_wait(sequence_uop(1));
+    send_wait(sequence_uop(3));
+    base = next_pc;
+    result_hold_until = cycle + 100000;
+    for (int i = 0; i < offsets[c].size(); i++) begin
+      items.push_back(sequence_uop(6 * (c + i)));
+      send(items[i]);
+    end
+    wait_accepted(accepted + offsets[c].size());
+    wait_cycles(30);
+    clear_cycle = cycle + 4;
+    result_hold_until = clear_cycle + offsets[c][0];
+    wait_until_cycle(clear_cycle - 1);
+    apb_xfers.delete();
+    apb_xfers.push_back(apb_wr(LSU_ADDR_ERR_STATUS, 32'h1));
+    apb_run(1);
+    if (apb_xfers[0].access_cycle != clear_cycle)
+      fail($sformatf(
+           "testbench: clear in cycle %0d, planned %0d", apb_xfers[0].access_cycle, clear_cycle));
+    wait_idle();
+    result_hold_until = 0;
+    foreach (items[i]) begin
+      done_t d = find_done(base + i);
+      check_event(items[i], base + i, $sformatf("clear case %0d uop %0d", c, i));
+      if (d.uop != null && d.taken_cycle != clear_cycle + offsets[c][i])
+        fail($sformatf(
+             "testbench: clear case %0d result %0d taken in cycle %0d, planned %0d",
+             c,
+             i,
+             d.taken_cycle,
+             clear_cycle + offsets[c][i]
+             ));
+    end
+    expect_first_of(items, base, clear_cycle, 1'b1, $sformatf("clear case %0d", c));
+  end
+
+  // The micro-ops right after a clear, accepted from one cycle before its
+  // access phase to one cycle after, fault and start the new record
+  for (int start = -1; start <= 1; start++) begin
+    req_item_t items[$];
+    int unsigned base;
+    longint clear_cycle;
+    send_wait(sequence_uop(5));
+    send_wait(sequence_uop(0));
+    base = next_pc;
+    clear_cycle = cycle + 6;
+    for (int i = 0; i < 3; i++) begin
+      req_item_t it = sequence_uop(7 * start + 13 + i);
+      if (i == 1) it = sequence_uop(4);
+      it.not_before = clear_cycle + start;
+      items.push_back(it);
+      send(it);
+    end
+    wait_until_cycle(clear_cycle - 1);
+    apb_xfers.delete();
+    apb_xfers.push_back(apb_wr(LSU_ADDR_ERR_STATUS, 32'h1));
+    apb_run(1);
+    wait_idle();
+    foreach (items[i])
+    check_event(items[i], base + i, $sformatf("after clear %0d uop %0d", start, i));
+    begin
+      done_t d = find_done(base);
+      if (d.uop != null && d.uop.accept_cycle != clear_cycle + start)
+        fail($sformatf(
+             "testbench: micro-op accepted in cycle %0d, planned %0d",
+             d.uop.accept_cycle,
+             clear_cycle + start
+             ));
+    end
+    expect_first_of(items, base, clear_cycle, 1'b1, $sformatf("after clear %0d", start));
+  end
+  final_checks();
+endtask
+
+// Registers made to differ from their reset values: CONFIG and
+// COUNTER_CTRL cleared, an error record, and counts held
+task automatic registers_off_reset(int k);
+  lane_words_t a = addr_line(1100 + k);
+  logic [31:0] data;
+  a[NUM_LANES-1] += 2;
+  send_wait(make_req(k, LSU_LD_32, a));
+  send_wait(make_req(k + 1, UNKNOWN_OPCODES[k%16], addr_line(1100 + k)));
+  send_wait(make_req(k, LSU_LDS_32, addr_conflict(2)));
+  mem.hold_reads = 1;
+  send(make_req(k, LSU_LD_32, addr_lines(1200 + 20 * k, NUM_MSHRS + 1)));
+  wait_reads(mem.reads + NUM_MSHRS);
+  wait_cycles(20);
+  mem.hold_reads = 0;
+  wait_idle();
+  apb_write(LSU_ADDR_CONFIG, 32'h0);
+  apb_write(LSU_ADDR_COUNTER_CTRL, 32'h0);
+  apb_read(LSU_ADDR_ERR_STATUS, data);
+  if (data[0] !== 1'b1) fail("testbench: no error record before the reset");
+  apb_read(LSU_ADDR_MSHR_FULL, data);
+  if (data == 0) fail("testbench: MSHR_FULL is 0 before the reset");
+endtask
+
+// Every mapped register read in the first transfer after a reset, alone
+// and back to back with unmapped words between
+task automatic test_apb_reset_reads();
+  reg_shadow_t reset_values;
+  reset_values.l1_enable = 1'b1;
+  reset_values.count_enable = 1'b1;
+  reset_values.status = '0;
+  reset_values.pc = '0;
+  reset_values.addr = '0;
+  reset_values.count = '0;
+  foreach (reset_values.counters[c]) reset_values.counters[c] = '0;
+  foreach (MAPPED_REGS[i]) begin
+    registers_off_reset(i);
+    do_reset(1 + i % 4);
+    apb_xfers.delete();
+    apb_xfers.push_back(apb_rd(MAPPED_REGS[i]));
+    apb_run(1);
+    if (apb_xfers[0].access_cycle != reset_end_cycle + 1)
+      fail("testbench: the read's setup phase is not the first cycle after reset");
+    shadow_check(reset_values, "first read after reset");
+  end
+  registers_off_reset(16);
+  do_reset(2);
+  apb_xfers.delete();
+  foreach (MAPPED_REGS[i]) begin
+    apb_xfers.push_back(apb_rd(MAPPED_REGS[i]));
+    apb_xfers.push_back(apb_rd(UNMAPPED_REGS[i%12]));
+  end
+  apb_run(1);
+  shadow_check(reset_values, "reads back to back after reset");
+  final_checks();
+endtask
+
+// A random run of reads that never repeats an address back to back
+task automatic random_reads(int count);
+  logic [APB_ADDR_W-1:0] last = '1;
+  apb_xfers.delete();
+  while (apb_xfers.size() < count) begin
+    logic [APB_ADDR_W-1:0] a;
+    case (rng.range(
+        0, 5
+    ))
+      0: a = UNMAPPED_REGS[rng.range(0, 11)];
+      1: a = MAPPED_REGS[rng.range(0, 15)] + APB_ADDR_W'(rng.range(1, 3));
+      2: a = MAPPED_REGS[rng.range(0, 15)] ^ (APB_ADDR_W'(1) << rng.range(6, APB_ADDR_W - 1));
+      default: a = MAPPED_REGS[rng.range(0, 15)];
+    endcase
+    if (a == last) continue;
+    apb_xfers.push_back(apb_rd(a));
+    last = a;
+  end
+endtask
+
+// Reads back to back with PADDR changing on every transfer, unmapped and
+// misaligned words between mapped ones, and writes followed at once by
+// reads
+task automatic test_apb_back_to_back();
+  reg_shadow_t s;
+  int unsigned pc;
+  lane_words_t a = addr_conflict(1);
+  req_item_t   it;
+  spec_fault_t f;
+  start_clean();
+
+  // Distinct values: an error record with a count, counts of every kind
+  a[NUM_LANES-1] = range_target(5);
+  it = fault_uop(NUM_WARPS - 1, LSU_LDS_32, '1, a, 32'hFFFF_FFFF);
+  pc = next_pc;
+  send_wait(it);
+  for (int i = 0; i < 3; i++) send_wait(sequence_uop(6 * i));
+  send_wait(make_req(1, LSU_LD_32, addr_line(1300)));
+  for (int i = 0; i < 3; i++) send_wait(make_req(2, LSU_LD_32, addr_line(1300)));
+  send_wait(make_req(3, LSU_LDS_32, addr_conflict(NUM_LANES)));
+  mem.hold_reads = 1;
+  for (int i = 0; i <= MSHR_TARGETS; i++) send(make_req(i, LSU_LD_32, addr_line(1301)));
+  wait_reads(mem.reads + 1);
+  wait_cycles(10);
+  mem.hold_reads = 0;
+  wait_idle();
+  mem.stall_until = cycle + 40;
+  send_wait(make_req(4, LSU_ST_32, addr_lines(1310, NUM_LANES)));
+  apb_write(LSU_ADDR_CONFIG, 32'h0);
+  check_counters();
+  shadow_load(s);
+  f = spec_fault(it);
+  if (s.status !== status_word(
+          f, it.disp.warp
+      ) || s.pc !== pc || s.addr !== f.addr || s.count !== 3)
+    fail($sformatf(
+         "back to back: single reads give ERR_STATUS %08h ERR_PC %0d ERR_ADDR %08h ERR_COUNT %0d",
+         s.status,
+         s.pc,
+         s.addr,
+         s.count
+         ));
+  $display("INFO counters %p", s.counters);
+
+  // In address order, reversed, each with its neighbours and aliases, and
+  // at random
+  apb_xfers.delete();
+  foreach (MAPPED_REGS[i]) apb_xfers.push_back(apb_rd(MAPPED_REGS[i]));
+  apb_run();
+  shadow_check(s, "reads in address order");
+  apb_xfers.delete();
+  foreach (MAPPED_REGS[i]) apb_xfers.push_back(apb_rd(MAPPED_REGS[15-i]));
+  apb_run();
+  shadow_check(s, "reads in reverse order");
+  apb_xfers.delete();
+  foreach (MAPPED_REGS[i]) begin
+    logic [APB_ADDR_W-1:0] r = MAPPED_REGS[i];
+    apb_xfers.push_back(apb_rd(r + 1));
+    apb_xfers.push_back(apb_rd(r));
+    apb_xfers.push_back(apb_rd(r + 2));
+    apb_xfers.push_back(apb_rd(r ^ 12'h400));
+    apb_xfers.push_back(apb_rd(r));
+    apb_xfers.push_back(apb_rd(r + 3));
+    apb_xfers.push_back(apb_rd(r ^ 12'h800));
+    apb_xfers.push_back(apb_rd(r ^ 12'h040));
+    apb_xfers.push_back(apb_rd(r));
+    apb_xfers.push_back(apb_rd(UNMAPPED_REGS[i%12]));
+  end
+  apb_run();
+  shadow_check(s, "reads among unmapped words");
+  for (int round = 0; round < 4; round++) begin
+    random_reads(100);
+    apb_run();
+    shadow_check(s, "random reads");
+  end
+
+  // Writes, each read back in the next transfer
+  apb_xfers.delete();
+  apb_xfers.push_back(apb_wr(LSU_ADDR_CONFIG, 32'h1));
+  apb_xfers.push_back(apb_rd(LSU_ADDR_CONFIG));
+  apb_xfers.push_back(apb_wr(LSU_ADDR_CONFIG, 32'hFFFF_FFFE));
+  apb_xfers.push_back(apb_rd(LSU_ADDR_CONFIG));
+  apb_xfers.push_back(apb_wr(LSU_ADDR_CONFIG ^ 12'h400, 32'h1));
+  apb_xfers.push_back(apb_rd(LSU_ADDR_CONFIG));
+  apb_xfers.push_back(apb_wr(LSU_ADDR_CONFIG + 1, 32'h1));
+  apb_xfers.push_back(apb_rd(LSU_ADDR_CONFIG));
+  apb_xfers.push_back(apb_wr(LSU_ADDR_CONFIG, 32'h1, 4'b0111));
+  apb_xfers.push_back(apb_rd(LSU_ADDR_CONFIG));
+  apb_xfers.push_back(apb_wr(LSU_ADDR_ID, 32'h0));
+  apb_xfers.push_back(apb_rd(LSU_ADDR_ID));
+  apb_xfers.push_back(apb_wr(LSU_ADDR_INVALIDATE, 32'h0));
+  apb_xfers.push_back(apb_rd(LSU_ADDR_INVALIDATE));
+  apb_xfers.push_back(apb_wr(LSU_ADDR_ERR_STATUS ^ 12'h800, 32'h1));
+  apb_xfers.push_back(apb_rd(LSU_ADDR_ERR_STATUS));
+  apb_xfers.push_back(apb_wr(LSU_ADDR_ERR_STATUS + 2, 32'hFFFF_FFFF));
+  apb_xfers.push_back(apb_rd(LSU_ADDR_ERR_STATUS));
+  apb_xfers.push_back(apb_wr(LSU_ADDR_ERR_STATUS, 32'h1, 4'b1110));
+  apb_xfers.push_back(apb_rd(LSU_ADDR_ERR_STATUS));
+  apb_xfers.push_back(apb_wr(LSU_ADDR_ERR_STATUS, 32'hFFFF_FFFE));
+  apb_xfers.push_back(apb_rd(LSU_ADDR_ERR_PC));
+  apb_xfers.push_back(apb_wr(LSU_ADDR_ERR_COUNT, 32'h0));
+  apb_xfers.push_back(apb_rd(LSU_ADDR_ERR_COUNT));
+  apb_xfers.push_back(apb_wr(LSU_ADDR_COUNTER_CTRL ^ 12'h100, 32'h2));
+  apb_xfers.push_back(apb_rd(LSU_ADDR_UOPS));
+  apb_xfers.push_back(apb_wr(LSU_ADDR_UOPS, 32'h0));
+  apb_xfers.push_back(apb_rd(LSU_ADDR_UOPS));
+  apb_xfers.push_back(apb_wr(LSU_ADDR_COUNTER_CTRL, 32'h0));
+  apb_xfers.push_back(apb_rd(LSU_ADDR_COUNTER_CTRL));
+  apb_xfers.push_back(apb_wr(LSU_ADDR_ERR_STATUS, 32'h1));
+  apb_xfers.push_back(apb_rd(LSU_ADDR_ERR_STATUS));
+  apb_xfers.push_back(apb_rd(LSU_ADDR_ERR_PC));
+  apb_xfers.push_back(apb_rd(LSU_ADDR_ERR_ADDR));
+  apb_xfers.push_back(apb_rd(LSU_ADDR_ERR_COUNT));
+  apb_xfers.push_back(apb_wr(LSU_ADDR_COUNTER_CTRL, 32'h2));
+  foreach (s.counters[c]) apb_xfers.push_back(apb_rd(LSU_ADDR_UOPS + APB_ADDR_W'(4 * c)));
+  apb_xfers.push_back(apb_rd(LSU_ADDR_COUNTER_CTRL));
+  apb_xfers.push_back(apb_wr(LSU_ADDR_COUNTER_CTRL, 32'h1));
+  apb_xfers.push_back(apb_rd(LSU_ADDR_COUNTER_CTRL));
+  apb_xfers.push_back(apb_wr(LSU_ADDR_CONFIG, 32'h1));
+  apb_xfers.push_back(apb_rd(LSU_ADDR_CONFIG));
+  apb_run();
+  shadow_check(s, "writes read back");
+  final_checks();
+endtask
+
+// Transfers run so far in the traffic test, with their access cycles, and
+// its micro-ops by pc
+apb_xfer_t apb_history[$];
+req_item_t traffic_items[int unsigned];
+
+// Value that a counter of port-visible events reads in cycle c: events in
+// cycles before c, after the last clear, while enabled
+function automatic longint events_counted(longint events[$], longint c);
+  longint clear_cycle = -1;
+  longint n = 0;
+  foreach (apb_history[i])
+  if (apb_history[i].write && apb_history[i].addr == LSU_ADDR_COUNTER_CTRL
+      && apb_history[i].wdata[1] && apb_history[i].access_cycle < c)
+    clear_cycle = apb_history[i].access_cycle;
+  foreach (events[e]) begin
+    bit enabled = 1'b1;
+    if (events[e] <= clear_cycle || events[e] >= c) continue;
+    foreach (apb_history[i])
+    if (apb_history[i].write && apb_history[i].addr == LSU_ADDR_COUNTER_CTRL
+        && apb_history[i].access_cycle < events[e])
+      enabled = apb_history[i].wdata[0];
+    if (enabled) n++;
+  end
+  return n;
+endfunction
+
+// COUNTER_CTRL.ENABLE in cycle c, and the cycle of the last write to it
+function automatic bit enable_at(longint c, output longint written);
+  bit enabled = 1'b1;
+  written = -1;
+  foreach (apb_history[i])
+  if (apb_history[i].write && apb_history[i].addr == LSU_ADDR_COUNTER_CTRL
+      && apb_history[i].access_cycle < c) begin
+    enabled = apb_history[i].wdata[0];
+    written = apb_history[i].access_cycle;
+  end
+  return enabled;
+endfunction
+
+// Register reads while micro-ops, faults and results flow. UOPS and the
+// error registers are exact for the cycle of each read. The counters whose
+// events fall inside the unit are exact where the specification fixes
+// them: 0 after a clear that also disables, and unchanged while disabled.
+task automatic test_apb_reads_in_traffic();
+  req_item_t items[$];
+  longint accepts[$];
+  int unsigned base;
+  int count = 240;
+  logic [APB_ADDR_W-1:0] pattern[$];
+  start_clean();
+  send_wait(make_req(0, LSU_LD_32, addr_line(1400)));
+  send_wait(make_req(0, LSU_LD_32, addr_line(1401)));
+  apb_history.delete();
+  apb_xfers.delete();
+  apb_xfers.push_back(apb_wr(LSU_ADDR_COUNTER_CTRL, 32'h3));
+  apb_xfers.push_back(apb_wr(LSU_ADDR_ERR_STATUS, 32'h1));
+  apb_run();
+  foreach (apb_xfers[i]) apb_history.push_back(apb_xfers[i]);
+
+  for (int round = 0; round < 2; round++) begin
+    base = next_pc;
+    items.delete();
+    accept_log.delete();
+    log_accepts = 1'b1;
+    req_gap_pct = 30 * round;
+    req_gap_max = 3;
+    result_ready_pct = 100 - 30 * round;
+    for (int i = 0; i < count; i++) begin
+      req_item_t it;
+      case (rng.range(
+          0, 9
+      ))
+        0, 1: it = sequence_uop(rng.range(0, 200));
+        2: it = make_req(i, LSU_LDS_32, addr_conflict(1 << rng.range(0, $clog2(NUM_LANES))));
+        3: it = make_req(i, LSU_LD_32, addr_line(1402 + rng.range(0, 40)));
+        default: it = make_req(i, LSU_LD_32, addr_line(1400 + i % 2));
+      endcase
+      items.push_back(it);
+      traffic_items[base+i] = it;
+      send(it);
+    end
+
+    // Reads and control writes until the traffic has drained
+    while (req_queue.size() > 0 || req_offering || model.busy()) begin
+      apb_xfers.delete();
+      case (rng.range(
+          0, 5
+      ))
+        0: begin
+          apb_xfers.push_back(apb_wr(LSU_ADDR_COUNTER_CTRL, 32'h0));
+          apb_xfers.push_back(apb_rd(LSU_ADDR_UOPS));
+          foreach (MAPPED_REGS[r])
+          if (counter_index(MAPPED_REGS[r]) >= 0) apb_xfers.push_back(apb_rd(MAPPED_REGS[r]));
+          apb_xfers.push_back(apb_rd(LSU_ADDR_COUNTER_CTRL));
+          foreach (MAPPED_REGS[r])
+          if (counter_index(MAPPED_REGS[r]) >= 0) apb_xfers.push_back(apb_rd(MAPPED_REGS[r]));
+          apb_xfers.push_back(apb_wr(LSU_ADDR_COUNTER_CTRL, 32'h1));
+        end
+        1: begin
+          apb_xfers.push_back(apb_wr(LSU_ADDR_COUNTER_CTRL, 32'h2));
+          foreach (MAPPED_REGS[r])
+          if (counter_index(MAPPED_REGS[r]) >= 0) apb_xfers.push_back(apb_rd(MAPPED_REGS[r]));
+          apb_xfers.push_back(apb_wr(LSU_ADDR_COUNTER_CTRL, 32'h3));
+          apb_xfers.push_back(apb_rd(LSU_ADDR_UOPS));
+          apb_xfers.push_back(apb_rd(LSU_ADDR_COUNTER_CTRL));
+        end
+        2: begin
+          apb_xfers.push_back(apb_wr(LSU_ADDR_ERR_STATUS, 32'h1));
+          apb_xfers.push_back(apb_rd(LSU_ADDR_ERR_STATUS));
+          apb_xfers.push_back(apb_rd(LSU_ADDR_ERR_COUNT));
+          apb_xfers.push_back(apb_rd(LSU_ADDR_ERR_PC));
+          apb_xfers.push_back(apb_rd(LSU_ADDR_ERR_ADDR));
+        end
+        default:
+        for (int i = 0; i < 12; i++) begin
+          logic [APB_ADDR_W-1:0] r[6] = '{
+              LSU_ADDR_UOPS,
+              LSU_ADDR_ERR_COUNT,
+              LSU_ADDR_ERR_STATUS,
+              LSU_ADDR_ERR_ADDR,
+              LSU_ADDR_ERR_PC,
+              LSU_ADDR_COUNTER_CTRL
+          };
+          apb_xfers.push_back(apb_rd(r[(i+rng.range(0, 1))%6]));
+        end
+      endcase
+      apb_run();
+      foreach (apb_xfers[i]) apb_history.push_back(apb_xfers[i]);
+      wait_cycles(rng.range(0, 3));
+    end
+    wait_idle();
+    log_accepts = 1'b0;
+    foreach (accept_log[i]) accepts.push_back(accept_log[i]);
+    foreach (items[i]) check_event(items[i], base + i, $sformatf("traffic %0d uop %0d", round, i));
+  end
+  req_gap_pct = 0;
+  result_ready_pct = 100;
+
+  // Every read against the values of its cycle
+  begin
+    longint held[8];
+    longint held_since = -1;
+    longint status_clear = -1;
+    foreach (apb_history[h]) begin
+      apb_xfer_t x = apb_history[h];
+      longint c = x.access_cycle;
+      longint written;
+      bit enabled = enable_at(c, written);
+      int ci = counter_index(x.addr);
+      if (x.write) begin
+        apb_check(x, 1'b0, 1'b0, '0, "traffic");
+        if (x.addr == LSU_ADDR_ERR_STATUS) status_clear = c;
+        continue;
+      end
+      if (x.addr == LSU_ADDR_UOPS)
+        apb_check(x, 1'b0, 1'b1, 32'(events_counted(accepts, c)), "traffic, UOPS");
+      else if (x.addr == LSU_ADDR_COUNTER_CTRL) apb_check(x, 1'b0, 1'b1, 32'(enabled), "traffic");
+      else if (ci >= 0) begin
+        longint cleared;
+        bit after_clear = 1'b0;
+        foreach (apb_history[i])
+        if (apb_history[i].write && apb_history[i].addr == LSU_ADDR_COUNTER_CTRL
+            && apb_history[i].wdata[1] && apb_history[i].access_cycle == written)
+          after_clear = 1'b1;
+        // Disabled: a clear in the same write reads 0, and otherwise the
+        // value stays as first read in the window
+        if (!enabled && after_clear)
+          apb_check(x, 1'b0, 1'b1, 32'h0, "traffic, counter after clear");
+        else if (!enabled) begin
+          if (held_since != written) begin
+            held_since = written;
+            foreach (held[k]) held[k] = -1;
+          end
+          if (held[ci] < 0) held[ci] = longint'(x.rdata);
+          apb_check(x, 1'b0, 1'b1, 32'(held[ci]), "traffic, counter while disabled");
+        end else apb_check(x, 1'b0, 1'b0, '0, "traffic");
+      end else begin
+        // Error registers from the events since the last clear
+        int first = -1;
+        int n = 0;
+        foreach (error_log[e]) begin
+          if (error_log[e].cycle < status_clear || error_log[e].cycle >= c) continue;
+          if (n == 0) first = e;
+          n++;
+        end
+        if (x.addr == LSU_ADDR_ERR_COUNT)
+          apb_check(x, 1'b0, 1'b1, n > 0 ? 32'(n - 1) : 32'h0, "traffic, ERR_COUNT");
+        else if (first < 0) apb_check(x, 1'b0, 1'b1, 32'h0, "traffic, empty error record");
+        else begin
+          int unsigned pc = error_log[first].pc;
+          spec_fault_t f;
+          if (!traffic_items.exists(pc)) begin
+            fail($sformatf("traffic: first error pc %0d is no micro-op of the test", pc));
+            continue;
+          end
+          f = spec_fault(traffic_items[pc]);
+          case (x.addr)
+            LSU_ADDR_ERR_STATUS:
+            apb_check(x, 1'b0, 1'b1, status_word(f, traffic_items[pc].disp.warp),
+                      "traffic, ERR_STATUS");
+            LSU_ADDR_ERR_PC: apb_check(x, 1'b0, 1'b1, pc, "traffic, ERR_PC");
+            default: apb_check(x, 1'b0, 1'b1, f.addr, "traffic, ERR_ADDR");
+          endcase
+        end
+      end
+    end
+  end
+
+  // The counters moved in mid-traffic, so the final counter checks start
+  // from a clear on the idle unit
+  start_clean();
+  traffic(20, 1400, 4);
+  final_checks();
+endtask
+
 // Test selection
 // Each test runs in a fork of its own, so that Verilator compiles it as a
 // function of its own. Called straight from one block, every test would be
@@ -2111,6 +3277,26 @@ initial begin
     "lsu_perf_misses_outstanding":
     fork
       test_perf_misses_outstanding();
+    join
+    "lsu_fault_record":
+    fork
+      test_fault_record();
+    join
+    "lsu_fault_sequences":
+    fork
+      test_fault_sequences();
+    join
+    "lsu_apb_reset_reads":
+    fork
+      test_apb_reset_reads();
+    join
+    "lsu_apb_back_to_back":
+    fork
+      test_apb_back_to_back();
+    join
+    "lsu_apb_reads_in_traffic":
+    fork
+      test_apb_reads_in_traffic();
     join
     default: fail($sformatf("unknown test %s", test_name));
   endcase

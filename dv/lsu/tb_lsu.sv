@@ -192,6 +192,16 @@ module tb_lsu;
   cover_pulse_t cover_pulse;
   cover_pulse_t cover_test;
 
+  // Error events as seen at the port, in the cycle the result was taken
+  typedef struct {
+    longint            cycle;
+    logic [WARP_W-1:0] warp;
+    logic [PC_W-1:0]   pc;
+    logic [2:0]        cause;
+  } error_seen_t;
+
+  error_seen_t error_log[$];
+
   function automatic void fail(string msg);
     error_count++;
     if (error_count <= 30) $display("ERROR: [%0d] %s", cycle, msg);
@@ -303,6 +313,8 @@ module tb_lsu;
     end
     result_was_held = 1'b0;
     if (result_valid === 1'b1 && result_ready) begin
+      if (error_valid === 1'b1)
+        error_log.push_back('{cycle, error_out.warp, error_out.pc, error_out.cause});
       u = model.match(result);
       if (u == null) begin
         fail($sformatf(
