@@ -179,6 +179,41 @@ the proof-size runs, one ``NAME SEED`` a line.
    * - ``lsu_apb_regs``, ``lsu_apb_conventions``
      - Reset values, read-only and unmapped addresses, ``CONFIG`` fields,
        counter enable and clear, misaligned addresses and partial strobes
+   * - ``lsu_fault_record``
+     - The first-fault record with its lowest faulted lane at every lane
+       position: misaligned loads and stores of 16 and 32 bits in both
+       spaces, shared lanes out of range, both in one lane, unknown opcodes
+       with lower lanes masked off and with an empty mask, and lanes of
+       other causes above the faulted one. The immediates carry across
+       every byte and out of bit 31, and some lanes are in range only once
+       that carry is dropped. The event, ``ERR_STATUS``, ``ERR_PC``,
+       ``ERR_ADDR`` and ``ERR_COUNT`` are compared with values worked out
+       from the specification, not with the model's.
+   * - ``lsu_fault_sequences``
+     - Faulting micro-ops back to back, with results taken one per cycle,
+       held and released, and under random ready. Error events in cycles
+       C - 2 to C + 2 of an ``ERR_STATUS`` clear whose access phase is in
+       cycle C, and faulting micro-ops accepted from C - 1 to C + 1.
+   * - ``lsu_apb_reset_reads``
+     - Each mapped register read in the first transfer after a reset that
+       follows changed ``CONFIG``, ``COUNTER_CTRL``, error and counter
+       values, then every mapped register back to back from the first cycle
+       with unmapped words between.
+   * - ``lsu_apb_back_to_back``
+     - Reads with no idle cycle and a new ``PADDR`` on every transfer, with
+       distinct values in every register: in address order, reversed,
+       among misaligned words, unmapped neighbours and aliases in the upper
+       address bits, and at random. Refused and accepted writes each read
+       back in the next transfer. The pins carry noise while ``PSEL`` is
+       low.
+   * - ``lsu_apb_reads_in_traffic``
+     - Register reads while micro-ops, faults and results flow, with
+       counter disables, clears and ``ERR_STATUS`` clears among them.
+       ``UOPS``, ``COUNTER_CTRL`` and the error registers must equal the
+       events before the cycle of each read's access phase. The other
+       counters count events inside the unit, so they are only checked
+       for 0 after a clear that also disables and for holding their value
+       while disabled.
    * - ``lsu_random``, ``lsu_random_reset``
      - Random mixes of every opcode, fault and failed line under random
        backpressure, latency and immediates, with ``INVALIDATE`` and
