@@ -81,6 +81,15 @@ module cws_dispatch
   localparam int RES_DEPTH = FMA_LATENCY + 2;
   localparam int CREDIT_W = 4;
 
+  // Operand select copies
+  // Every operand bit of every port loads the pick, so the oldest pick is
+  // built once per half row of each source and each copy drives a sixth of
+  // the select load. The candidate copies carry dont_touch, which keeps the
+  // synthesis from merging the equal picks back into one net, and the rule
+  // carries keep so that the copies stop there.
+  localparam int HALF_LANES = NUM_LANES / 2;
+  localparam int PICK_COPIES = 2 * NUM_SRCS;
+
   // Outstanding SFU, LSU and MMA micro-ops per warp
   // The scheduler holds a warp at the same limit counted from issue, so this
   // hold never takes effect. It stays as a second guard, because the
@@ -89,81 +98,107 @@ module cws_dispatch
   localparam logic [VAR_OUT_W-1:0] VAR_OUT_MAX = VAR_OUT_W'(VAR_OUT_LIMIT);
 
   // Port registers
-  logic                                          alu_valid_r;
-  disp_t                                         alu_r;
-  operands_t                                     alu_operands_r;
-  logic                                          fma_valid_r;
-  disp_t                                         fma_r;
-  operands_t                                     fma_operands_r;
-  logic                                          sfu_valid_r;
-  disp_t                                         sfu_r;
-  operands_t                                     sfu_operands_r;
-  logic                                          lsu_valid_r;
-  disp_t                                         lsu_r;
-  operands_t                                     lsu_operands_r;
-  logic                                          mma_valid_r;
-  disp_t                                         mma_r;
-  operands_t                                     mma_operands_r;
-  logic                                          ctrl_valid_r;
-  ctrl_req_t                                     ctrl_r;
-  logic                                          retire_valid_r;
-  logic      [        WARP_W-1:0]                retire_warp_r;
+  logic                                               alu_valid_r;
+  disp_t                                              alu_r;
+  operands_t                                          alu_operands_r;
+  logic                                               fma_valid_r;
+  disp_t                                              fma_r;
+  operands_t                                          fma_operands_r;
+  logic                                               sfu_valid_r;
+  disp_t                                              sfu_r;
+  operands_t                                          sfu_operands_r;
+  logic                                               lsu_valid_r;
+  disp_t                                              lsu_r;
+  operands_t                                          lsu_operands_r;
+  logic                                               mma_valid_r;
+  disp_t                                              mma_r;
+  operands_t                                          mma_operands_r;
+  logic                                               ctrl_valid_r;
+  ctrl_req_t                                          ctrl_r;
+  logic                                               retire_valid_r;
+  logic      [        WARP_W-1:0]                     retire_warp_r;
 
   // Booking and ordering state
-  booking_t  [     RES_DEPTH-1:0]                res_r;
-  booking_t  [     RES_DEPTH-1:0]                res_nxt;
-  logic      [     NUM_BANKS-1:0][          2:0] booked_r;
-  logic      [     NUM_BANKS-1:0][          2:0] booked_nxt;
-  logic      [     NUM_WARPS-1:0][VAR_OUT_W-1:0] sfu_out_r;
-  logic      [     NUM_WARPS-1:0][VAR_OUT_W-1:0] sfu_out_nxt;
-  logic      [     NUM_WARPS-1:0][VAR_OUT_W-1:0] lsu_out_r;
-  logic      [     NUM_WARPS-1:0][VAR_OUT_W-1:0] lsu_out_nxt;
-  logic      [     NUM_WARPS-1:0][VAR_OUT_W-1:0] mma_out_r;
-  logic      [     NUM_WARPS-1:0][VAR_OUT_W-1:0] mma_out_nxt;
+  booking_t  [     RES_DEPTH-1:0]                     res_r;
+  booking_t  [     RES_DEPTH-1:0]                     res_nxt;
+  logic      [     NUM_BANKS-1:0][               2:0] booked_r;
+  logic      [     NUM_BANKS-1:0][               2:0] booked_nxt;
+  logic      [     NUM_WARPS-1:0][     VAR_OUT_W-1:0] sfu_out_r;
+  logic      [     NUM_WARPS-1:0][     VAR_OUT_W-1:0] sfu_out_nxt;
+  logic      [     NUM_WARPS-1:0][     VAR_OUT_W-1:0] lsu_out_r;
+  logic      [     NUM_WARPS-1:0][     VAR_OUT_W-1:0] lsu_out_nxt;
+  logic      [     NUM_WARPS-1:0][     VAR_OUT_W-1:0] mma_out_r;
+  logic      [     NUM_WARPS-1:0][     VAR_OUT_W-1:0] mma_out_nxt;
 
   // Per-bank credit and per-warp SFU, LSU and MMA state
-  logic      [     NUM_BANKS-1:0]                credit_ok;
-  logic      [     NUM_WARPS-1:0]                sfu_full;
-  logic      [     NUM_WARPS-1:0]                lsu_none;
-  logic      [     NUM_WARPS-1:0]                lsu_full;
-  logic      [     NUM_WARPS-1:0]                mma_full;
-  logic                                          alu_slot_free;
-  logic                                          fma_slot_free;
-  logic                                          sfu_free;
-  logic                                          lsu_free;
-  logic                                          mma_free;
-  logic                                          ctrl_free;
+  logic      [     NUM_BANKS-1:0]                     credit_ok;
+  logic      [     NUM_WARPS-1:0]                     sfu_full;
+  logic      [     NUM_WARPS-1:0]                     lsu_none;
+  logic      [     NUM_WARPS-1:0]                     lsu_full;
+  logic      [     NUM_WARPS-1:0]                     mma_full;
+  logic                                               alu_slot_free;
+  logic                                               fma_slot_free;
+  logic                                               sfu_free;
+  logic                                               lsu_free;
+  logic                                               mma_free;
+  logic                                               ctrl_free;
 
   // Per-collector decode
-  logic      [NUM_COLLECTORS-1:0]                is_alu;
-  logic      [NUM_COLLECTORS-1:0]                is_fma;
-  logic      [NUM_COLLECTORS-1:0]                is_sfu;
-  logic      [NUM_COLLECTORS-1:0]                is_lsu;
-  logic      [NUM_COLLECTORS-1:0]                is_mma;
-  logic      [NUM_COLLECTORS-1:0]                is_ctrl;
-  logic      [NUM_COLLECTORS-1:0]                has_dst;
-  logic      [NUM_COLLECTORS-1:0]                older_lsu;
-  logic      [NUM_COLLECTORS-1:0]                other_same_warp;
-  logic      [NUM_COLLECTORS-1:0]                rule_ok;
-  logic      [NUM_COLLECTORS-1:0]                candidate;
-  logic      [NUM_COLLECTORS-1:0]                pick;
+  logic      [NUM_COLLECTORS-1:0]                     is_alu;
+  logic      [NUM_COLLECTORS-1:0]                     is_fma;
+  logic      [NUM_COLLECTORS-1:0]                     is_sfu;
+  logic      [NUM_COLLECTORS-1:0]                     is_lsu;
+  logic      [NUM_COLLECTORS-1:0]                     is_mma;
+  logic      [NUM_COLLECTORS-1:0]                     is_ctrl;
+  logic      [NUM_COLLECTORS-1:0]                     has_dst;
+  logic      [NUM_COLLECTORS-1:0]                     older_lsu;
+  logic      [NUM_COLLECTORS-1:0]                     other_same_warp;
+  (* keep *)
+  logic      [NUM_COLLECTORS-1:0]                     rule_ok;
+  logic      [NUM_COLLECTORS-1:0]                     candidate;
+  logic      [NUM_COLLECTORS-1:0]                     pick;
 
   // Picked micro-op
-  logic                                          dispatch;
-  logic      [        COLL_W-1:0]                pick_coll;
-  issue_t                                        pick_uop;
-  operands_t                                     pick_operands;
-  disp_t                                         pick_header;
-  logic                                          load_alu;
-  logic                                          load_fma;
-  logic                                          load_sfu;
-  logic                                          load_lsu;
-  logic                                          load_mma;
-  logic                                          load_ctrl;
-  logic                                          book;
-  logic                                          retire;
-  booking_t                                      book_entry;
-  logic      [     NUM_LANES-1:0]                lane_taken;
+  logic                                               dispatch;
+  logic      [        COLL_W-1:0]                     pick_coll;
+  issue_t                                             pick_uop;
+  operands_t                                          pick_operands;
+  (* dont_touch *)
+  logic      [   PICK_COPIES-1:0][NUM_COLLECTORS-1:0] candidate_copy;
+  logic      [   PICK_COPIES-1:0][NUM_COLLECTORS-1:0] pick_copy;
+  disp_t                                              pick_header;
+  logic                                               load_alu;
+  logic                                               load_fma;
+  logic                                               load_sfu;
+  logic                                               load_lsu;
+  logic                                               load_mma;
+  logic                                               load_ctrl;
+  logic                                               book;
+  logic                                               retire;
+  booking_t                                           book_entry;
+  logic      [     NUM_LANES-1:0]                     lane_taken;
+  (* keep *)
+  logic      [NUM_COLLECTORS-1:0][     NUM_LANES-1:0] coll_taken;
+
+  // Outstanding count update
+  logic      [NUM_COLLECTORS-1:0][     NUM_WARPS-1:0] sfu_warp;
+  logic      [NUM_COLLECTORS-1:0][     NUM_WARPS-1:0] lsu_warp;
+  logic      [NUM_COLLECTORS-1:0][     NUM_WARPS-1:0] mma_warp;
+  logic      [     NUM_WARPS-1:0]                     sfu_inc;
+  logic      [     NUM_WARPS-1:0]                     lsu_inc;
+  logic      [     NUM_WARPS-1:0]                     mma_inc;
+  (* keep *)
+  logic      [     NUM_WARPS-1:0][     VAR_OUT_W-1:0] sfu_out_up;
+  (* keep *)
+  logic      [     NUM_WARPS-1:0][     VAR_OUT_W-1:0] sfu_out_down;
+  (* keep *)
+  logic      [     NUM_WARPS-1:0][     VAR_OUT_W-1:0] lsu_out_up;
+  (* keep *)
+  logic      [     NUM_WARPS-1:0][     VAR_OUT_W-1:0] lsu_out_down;
+  (* keep *)
+  logic      [     NUM_WARPS-1:0][     VAR_OUT_W-1:0] mma_out_up;
+  (* keep *)
+  logic      [     NUM_WARPS-1:0][     VAR_OUT_W-1:0] mma_out_down;
 
   // Bank credits
   // A variable write entering the bank in this cycle is not yet in
@@ -274,32 +309,51 @@ module cws_dispatch
   // The select is one-hot, so the multiplexers are AND-OR trees and the
   // arriving bank data only passes the last levels.
   always_comb begin
-    dispatch      = 1'b0;
-    pick_coll     = '0;
-    pick_uop      = '0;
-    pick_operands = '0;
-    load_alu      = 1'b0;
-    load_fma      = 1'b0;
-    load_sfu      = 1'b0;
-    load_lsu      = 1'b0;
-    load_mma      = 1'b0;
-    load_ctrl     = 1'b0;
-    book          = 1'b0;
-    retire        = 1'b0;
+    dispatch  = 1'b0;
+    pick_coll = '0;
+    pick_uop  = '0;
+    load_alu  = 1'b0;
+    load_fma  = 1'b0;
+    load_sfu  = 1'b0;
+    load_lsu  = 1'b0;
+    load_mma  = 1'b0;
+    load_ctrl = 1'b0;
+    book      = 1'b0;
+    retire    = 1'b0;
     for (int c = 0; c < NUM_COLLECTORS; c++) begin
       if (pick[c]) begin
-        dispatch      = 1'b1;
-        pick_coll     = pick_coll | COLL_W'(c);
-        pick_uop      = pick_uop | i_coll_uop[c];
-        pick_operands = pick_operands | i_coll_operands[c];
-        load_alu      = load_alu | is_alu[c];
-        load_fma      = load_fma | is_fma[c];
-        load_sfu      = load_sfu | is_sfu[c];
-        load_lsu      = load_lsu | is_lsu[c];
-        load_mma      = load_mma | is_mma[c];
-        load_ctrl     = load_ctrl | is_ctrl[c];
-        book          = book | ((is_alu[c] || is_fma[c]) && has_dst[c]);
-        retire        = retire | ((is_alu[c] || is_fma[c]) && !has_dst[c]);
+        dispatch  = 1'b1;
+        pick_coll = pick_coll | COLL_W'(c);
+        pick_uop  = pick_uop | i_coll_uop[c];
+        load_alu  = load_alu | is_alu[c];
+        load_fma  = load_fma | is_fma[c];
+        load_sfu  = load_sfu | is_sfu[c];
+        load_lsu  = load_lsu | is_lsu[c];
+        load_mma  = load_mma | is_mma[c];
+        load_ctrl = load_ctrl | is_ctrl[c];
+        book      = book | ((is_alu[c] || is_fma[c]) && has_dst[c]);
+        retire    = retire | ((is_alu[c] || is_fma[c]) && !has_dst[c]);
+      end
+    end
+  end
+
+  assign candidate_copy = {PICK_COPIES{candidate}};
+
+  always_comb begin
+    pick_operands = '0;
+    for (int k = 0; k < PICK_COPIES; k++) begin
+      for (int c = 0; c < NUM_COLLECTORS; c++) begin
+        pick_copy[k][c] = candidate_copy[k][c];
+        for (int d = 0; d < NUM_COLLECTORS; d++) begin
+          if ((d != c) && candidate_copy[k][d] && i_coll_older[d][c]) begin
+            pick_copy[k][c] = 1'b0;
+          end
+        end
+        if (pick_copy[k][c]) begin
+          for (int i = (k % 2) * HALF_LANES; i < (k % 2 + 1) * HALF_LANES; i++) begin
+            pick_operands[k/2][i] = pick_operands[k/2][i] | i_coll_operands[c][k/2][i];
+          end
+        end
       end
     end
   end
@@ -321,10 +375,17 @@ module cws_dispatch
 
   // Branch condition
   // With source 0 disabled every lane takes the branch. R255 reads as zero,
-  // so a branch on it is taken by no lane.
+  // so a branch on it is taken by no lane. Each collector reduces its own
+  // lanes ahead of the pick, so the select is the last step.
   always_comb begin
-    for (int i = 0; i < NUM_LANES; i++) begin
-      lane_taken[i] = !pick_uop.entry.src_used[0] || (pick_operands[0][i] != '0);
+    lane_taken = '0;
+    for (int c = 0; c < NUM_COLLECTORS; c++) begin
+      for (int i = 0; i < NUM_LANES; i++) begin
+        coll_taken[c][i] = !i_coll_uop[c].entry.src_used[0] || (i_coll_operands[c][0][i] != '0);
+      end
+      if (pick[c]) begin
+        lane_taken = lane_taken | coll_taken[c];
+      end
     end
   end
 
@@ -369,31 +430,61 @@ module cws_dispatch
   end
 
   // Outstanding SFU, LSU and MMA micro-ops
+  // The warp of each collector is decoded ahead of the pick, and the counts
+  // plus or minus one are ready before it, so the pick only selects. The
+  // synthesis folds a select written this way back ahead of the adders
+  // unless the operands carry keep.
+  always_comb begin
+    for (int c = 0; c < NUM_COLLECTORS; c++) begin
+      for (int w = 0; w < NUM_WARPS; w++) begin
+        sfu_warp[c][w] = is_sfu[c] && (i_coll_uop[c].warp == WARP_W'(w));
+        lsu_warp[c][w] = is_lsu[c] && (i_coll_uop[c].warp == WARP_W'(w));
+        mma_warp[c][w] = is_mma[c] && (i_coll_uop[c].warp == WARP_W'(w));
+      end
+    end
+  end
+
+  always_comb begin
+    sfu_inc = '0;
+    lsu_inc = '0;
+    mma_inc = '0;
+    for (int c = 0; c < NUM_COLLECTORS; c++) begin
+      if (pick[c]) begin
+        sfu_inc = sfu_inc | sfu_warp[c];
+        lsu_inc = lsu_inc | lsu_warp[c];
+        mma_inc = mma_inc | mma_warp[c];
+      end
+    end
+  end
+
   always_comb begin
     for (int w = 0; w < NUM_WARPS; w++) begin
-      sfu_out_nxt[w] = sfu_out_r[w];
-      if (load_sfu && (pick_uop.warp == WARP_W'(w))) begin
-        sfu_out_nxt[w] = sfu_out_nxt[w] + 1'b1;
-      end
       if (i_sfu_done_valid && (i_sfu_done_warp == WARP_W'(w))) begin
-        sfu_out_nxt[w] = sfu_out_nxt[w] - 1'b1;
+        sfu_out_up[w]   = sfu_out_r[w];
+        sfu_out_down[w] = sfu_out_r[w] - 1'b1;
+      end else begin
+        sfu_out_up[w]   = sfu_out_r[w] + 1'b1;
+        sfu_out_down[w] = sfu_out_r[w];
       end
+      sfu_out_nxt[w] = sfu_inc[w] ? sfu_out_up[w] : sfu_out_down[w];
 
-      lsu_out_nxt[w] = lsu_out_r[w];
-      if (load_lsu && (pick_uop.warp == WARP_W'(w))) begin
-        lsu_out_nxt[w] = lsu_out_nxt[w] + 1'b1;
-      end
       if (i_lsu_done_valid && (i_lsu_done_warp == WARP_W'(w))) begin
-        lsu_out_nxt[w] = lsu_out_nxt[w] - 1'b1;
+        lsu_out_up[w]   = lsu_out_r[w];
+        lsu_out_down[w] = lsu_out_r[w] - 1'b1;
+      end else begin
+        lsu_out_up[w]   = lsu_out_r[w] + 1'b1;
+        lsu_out_down[w] = lsu_out_r[w];
       end
+      lsu_out_nxt[w] = lsu_inc[w] ? lsu_out_up[w] : lsu_out_down[w];
 
-      mma_out_nxt[w] = mma_out_r[w];
-      if (load_mma && (pick_uop.warp == WARP_W'(w))) begin
-        mma_out_nxt[w] = mma_out_nxt[w] + 1'b1;
-      end
       if (i_mma_done_valid && (i_mma_done_warp == WARP_W'(w))) begin
-        mma_out_nxt[w] = mma_out_nxt[w] - 1'b1;
+        mma_out_up[w]   = mma_out_r[w];
+        mma_out_down[w] = mma_out_r[w] - 1'b1;
+      end else begin
+        mma_out_up[w]   = mma_out_r[w] + 1'b1;
+        mma_out_down[w] = mma_out_r[w];
       end
+      mma_out_nxt[w] = mma_inc[w] ? mma_out_up[w] : mma_out_down[w];
     end
   end
 
@@ -639,7 +730,36 @@ module cws_dispatch
     else $error("cws_dispatch: control micro-op in collector %0d waits for a port or memory", c);
   end
 
+  // Branch condition of the picked micro-op
+  logic [NUM_LANES-1:0] pick_taken;
+
+  always_comb begin
+    for (int i = 0; i < NUM_LANES; i++) begin
+      pick_taken[i] = !pick_uop.entry.src_used[0] || (pick_operands[0][i] != '0);
+    end
+  end
+
+  for (genvar k = 0; k < PICK_COPIES; k++) begin : g_copy_check
+    a_pick_copy :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_copy[k] == pick);
+  end
+
+  a_lane_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dispatch |-> lane_taken == pick_taken);
+
   for (genvar w = 0; w < NUM_WARPS; w++) begin : g_warp_check
+    a_sfu_inc :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        sfu_inc[w] == (load_sfu && (pick_uop.warp == WARP_W'(w))));
+
+    a_lsu_inc :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        lsu_inc[w] == (load_lsu && (pick_uop.warp == WARP_W'(w))));
+
+    a_mma_inc :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        mma_inc[w] == (load_mma && (pick_uop.warp == WARP_W'(w))));
+
     a_sfu_done_outstanding :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_sfu_done_valid && (i_sfu_done_warp == WARP_W'(w)) |-> sfu_out_r[w] != '0);
