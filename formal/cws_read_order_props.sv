@@ -1608,14 +1608,20 @@ module cws_read_order_props
 
   // Variable-result queue
   // The readies give the three ports distinct turns only while the priority
-  // pointer is one-hot, which keeps the pushes within the free entries.
+  // pointer is one-hot, which keeps the pushes within the free entries. The
+  // write decision reads the head copy, which must match the entry under
+  // the head pointer, and the release fields are registered from the fixed
+  // result or that head.
   logic [2:0] vq_prio;
 
   assign vq_prio = u_writeback.prio_r;
 
   always_comb begin
     queue_ok = (vq_count <= (VQ_PTR_W + 1)'(VQ_DEPTH)) && (vq_tail == vq_head + VQ_PTR_W'(vq_count))
-        && (vq_prio != '0) && ((vq_prio & (vq_prio - 3'd1)) == '0);
+        && (vq_prio != '0) && ((vq_prio & (vq_prio - 3'd1)) == '0)
+        && (u_writeback.head_entry_r == u_writeback.vq_r[vq_head])
+        && (u_writeback.release_warp_r == (fixed_valid ? fixed_warp : vq_warp[vq_head]))
+        && (u_writeback.release_reg_r == (fixed_valid ? fixed_dst : vq_dst[vq_head]));
   end
 
   // Registered bank compare against the present requests and ages

@@ -144,6 +144,10 @@ module cws_writeback
   row_data_t [NUM_SOURCES-1:0]               source_data;
   logic                                      head_valid;
   vq_entry_t                                 head;
+  vq_entry_t                                 head_entry_r;
+  vq_entry_t                                 head_entry_nxt;
+  logic      [     WARP_W-1:0]               release_warp_r;
+  logic      [      REG_W-1:0]               release_reg_r;
   logic      [  NUM_BANKS-1:0]               bank_room;
   logic                                      var_write;
   logic                                      pop;
@@ -154,6 +158,15 @@ module cws_writeback
   logic      [  NUM_WARPS-1:0]               quiet_r;
   logic      [  NUM_WARPS-1:0]               flight_inc;
   logic      [  NUM_WARPS-1:0][         2:0] flight_dec;
+  (* keep *)
+  logic      [  NUM_WARPS-1:0][FLIGHT_W-1:0] flight_up;
+  (* keep *)
+  logic      [  NUM_WARPS-1:0][FLIGHT_W-1:0] flight_same;
+  (* keep *)
+  logic      [  NUM_WARPS-1:0]               quiet_up;
+  (* keep *)
+  logic      [  NUM_WARPS-1:0]               quiet_same;
+  logic      [  NUM_WARPS-1:0]               quiet_nxt;
 
   // Queue entry at push
   // Bank and row are worked out as the result enters, so the head only has
@@ -232,8 +245,10 @@ module cws_writeback
   end
 
   // Queue head
+  // A copy of the head entry is kept in its own register, so the write
+  // decision does not wait for the entry select.
   assign head_valid = count_r != '0;
-  assign head       = vq_r[head_r];
+  assign head       = head_entry_r;
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
@@ -253,6 +268,15 @@ module cws_writeback
     count_nxt = count_r + push_count - VQ_COUNT_W'(pop);
   end
 
+  always_comb begin
+    head_entry_nxt = vq_r[head_nxt];
+    for (int s = 0; s < NUM_SOURCES; s++) begin
+      if (push[s] && (slot[s] == head_nxt)) begin
+        head_entry_nxt = source_entry[s];
+      end
+    end
+  end
+
   // Head wait
   always_comb begin
     if (!head_valid || pop) begin
@@ -265,6 +289,9 @@ module cws_writeback
   end
 
   // In-flight count update
+  // The issue is the late input, so both counts and their zero checks are
+  // made ahead of it and the issue only selects. The operands carry keep,
+  // as the synthesis would otherwise fold the select back into the adder.
   always_comb begin
     for (int w = 0; w < NUM_WARPS; w++) begin
       flight_inc[w] = i_issue_valid && (i_issue_warp == WARP_W'(w));
@@ -272,22 +299,30 @@ module cws_writeback
           + 3'(i_ctrl_retire_valid && (i_ctrl_retire_warp == WARP_W'(w)))
           + 3'(fixed_r.valid && (fixed_r.warp == WARP_W'(w)))
           + 3'(pop && (head.warp == WARP_W'(w)));
-      flight_nxt[w] = flight_r[w] + FLIGHT_W'(flight_inc[w]) - FLIGHT_W'(flight_dec[w]);
+      flight_same[w] = flight_r[w] - FLIGHT_W'(flight_dec[w]);
+      flight_up[w] = flight_r[w] + 1'b1 - FLIGHT_W'(flight_dec[w]);
+      quiet_same[w] = flight_same[w] == '0;
+      quiet_up[w] = flight_up[w] == '0;
+      flight_nxt[w] = flight_inc[w] ? flight_up[w] : flight_same[w];
+      quiet_nxt[w] = flight_inc[w] ? quiet_up[w] : quiet_same[w];
     end
   end
 
   // Control registers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      fixed_r  <= '0;
-      vq_r     <= '0;
-      head_r   <= '0;
-      tail_r   <= '0;
-      count_r  <= '0;
-      prio_r   <= NUM_SOURCES'(1 << SRC_SFU);
-      wait_r   <= '0;
-      flight_r <= '0;
-      quiet_r  <= '1;
+      fixed_r        <= '0;
+      vq_r           <= '0;
+      head_r         <= '0;
+      head_entry_r   <= '0;
+      release_warp_r <= '0;
+      release_reg_r  <= '0;
+      tail_r         <= '0;
+      count_r        <= '0;
+      prio_r         <= NUM_SOURCES'(1 << SRC_SFU);
+      wait_r         <= '0;
+      flight_r       <= '0;
+      quiet_r        <= '1;
     end else begin
       fixed_r.valid <= i_booking.valid;
       fixed_r.warp  <= i_booking.warp;
@@ -296,14 +331,20 @@ module cws_writeback
       fixed_r.row   <= i_booking.row;
       fixed_r.mask  <= i_booking.mask;
       head_r        <= head_nxt;
-      tail_r        <= tail_nxt;
-      count_r       <= count_nxt;
-      prio_r        <= prio_nxt;
-      wait_r        <= wait_nxt;
-      flight_r      <= flight_nxt;
-      for (int w = 0; w < NUM_WARPS; w++) begin
-        quiet_r[w] <= flight_nxt[w] == '0;
+      head_entry_r  <= head_entry_nxt;
+      if (i_booking.valid) begin
+        release_warp_r <= i_booking.warp;
+        release_reg_r  <= i_booking.dst;
+      end else begin
+        release_warp_r <= head_entry_nxt.warp;
+        release_reg_r  <= head_entry_nxt.dst;
       end
+      tail_r   <= tail_nxt;
+      count_r  <= count_nxt;
+      prio_r   <= prio_nxt;
+      wait_r   <= wait_nxt;
+      flight_r <= flight_nxt;
+      quiet_r  <= quiet_nxt;
       for (int s = 0; s < NUM_SOURCES; s++) begin
         if (push[s]) begin
           vq_r[slot[s]] <= source_entry[s];
@@ -345,10 +386,13 @@ module cws_writeback
 
   // Release
   // The register fields do not wait for the bank room check, which reaches
-  // the scoreboard compares late. They are meaningful only with the valid.
+  // the scoreboard compares late. They are meaningful only with the valid,
+  // and they come from registers of their own, chosen between the fixed
+  // result and the head a cycle ahead, to keep the scoreboard compares off
+  // the head register's other loads.
   assign o_release.valid      = fixed_r.valid || var_write;
-  assign o_release.warp       = fixed_r.valid ? fixed_r.warp : head.warp;
-  assign o_release.reg_num    = fixed_r.valid ? fixed_r.dst : head.dst;
+  assign o_release.warp       = release_warp_r;
+  assign o_release.reg_num    = release_reg_r;
 
   // Outputs
   assign o_booked_write_valid = fixed_r.valid;
@@ -403,6 +447,14 @@ module cws_writeback
   a_source_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       head_valid |-> head.source < SRC_W'(NUM_SOURCES));
+
+  a_head_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_entry_r == vq_r[head_r]);
+
+  a_release_fields :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_release.warp == (fixed_r.valid ? fixed_r.warp : head.warp))
+      && (o_release.reg_num == (fixed_r.valid ? fixed_r.dst : head.dst)));
 
   a_queue_pointers :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -508,6 +560,14 @@ module cws_writeback
     a_flight_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         flight_r[w] <= FLIGHT_W'(FLIGHT_BOUND));
+
+    a_flight_next :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        flight_nxt[w]
+        == flight_r[w] + FLIGHT_W'(flight_inc[w]) - FLIGHT_W'(flight_dec[w]));
+
+    a_quiet_next :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) quiet_nxt[w] == (flight_nxt[w] == '0));
 
     a_quiet :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
