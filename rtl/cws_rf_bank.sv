@@ -98,6 +98,10 @@ module cws_rf_bank
   logic       [     ENTRY_W-1:0]            free_entry;
   entry_vec_t                               write_alloc;
   entry_vec_t                               write_take;
+  (* keep *)
+  lane_mask_t [WBUF_ENTRIES-1:0]            lane_write;
+  (* keep *)
+  row_data_t  [WBUF_ENTRIES-1:0]            data_hold;
 
   // Read lookup at RA
   // Only a filled entry is served from the buffer. A partial one reads the
@@ -224,14 +228,17 @@ module cws_rf_bank
         filled_nxt[e] = filled_r[e] || fill_now[e];
       end
 
+      // The write select reaches every data bit late, so the fill or hold
+      // value is made first and the lane write selects last. Both carry keep
+      // so that the synthesis holds this order.
       for (int l = 0; l < NUM_LANES; l++) begin
-        if (write_take[e] && i_write.mask[l]) begin
-          data_nxt[e][l] = i_write_data[l];
-        end else if (fill_now[e] && !mask_r[e][l]) begin
-          data_nxt[e][l] = ram_rdata[l];
+        lane_write[e][l] = write_take[e] && i_write.mask[l];
+        if (fill_now[e] && !mask_r[e][l]) begin
+          data_hold[e][l] = ram_rdata[l];
         end else begin
-          data_nxt[e][l] = data_r[e][l];
+          data_hold[e][l] = data_r[e][l];
         end
+        data_nxt[e][l] = lane_write[e][l] ? i_write_data[l] : data_hold[e][l];
       end
     end
   end
