@@ -34,6 +34,16 @@ module cws_scoreboard
   localparam int NEED_W = $clog2(2 * NUM_OPS + 1);
   localparam int INC_W = $clog2(NUM_SRCS + 1);
   localparam int RANK_W = $clog2(SB_ENTRIES + 1);
+  localparam int NEED_MAX = 2 * NUM_OPS;
+
+  // The free-entry count is sorted rather than added
+  if ((SB_ENTRIES & (SB_ENTRIES - 1)) != 0 || SB_ENTRIES > NEED_MAX) begin : g_entries_check
+    $error(
+        "cws_scoreboard: built for a power of two up to %0d entries, SB_ENTRIES is %0d",
+        NEED_MAX,
+        SB_ENTRIES
+    );
+  end
 
   // Entry state
   logic [        NUM_WARPS-1:0][SB_ENTRIES-1:0][            REG_W-1:0] reg_r;
@@ -54,6 +64,33 @@ module cws_scoreboard
   logic [        NUM_WARPS-1:0][SB_ENTRIES-1:0]                        write_release_hit;
   logic [        NUM_WARPS-1:0][SB_ENTRIES-1:0][NUM_READ_RELEASES-1:0] read_release_hit;
 
+  // Ones first by a bitonic network, so bit k-1 is set when at least k
+  // inputs are set
+  function automatic logic [SB_ENTRIES-1:0] sort_ones(input logic [SB_ENTRIES-1:0] bits);
+    logic [SB_ENTRIES-1:0] sorted;
+    logic                  high;
+    logic                  low;
+    sorted = bits;
+    for (int k = 2; k <= SB_ENTRIES; k = k * 2) begin
+      for (int j = k / 2; j > 0; j = j / 2) begin
+        for (int i = 0; i < SB_ENTRIES; i++) begin
+          if ((i ^ j) > i) begin
+            high = sorted[i] || sorted[i^j];
+            low  = sorted[i] && sorted[i^j];
+            if ((i & k) == 0) begin
+              sorted[i]   = high;
+              sorted[i^j] = low;
+            end else begin
+              sorted[i]   = low;
+              sorted[i^j] = high;
+            end
+          end
+        end
+      end
+    end
+    return sorted;
+  endfunction
+
   // Release warp decode
   always_comb begin
     for (int w = 0; w < NUM_WARPS; w++) begin
@@ -72,7 +109,10 @@ module cws_scoreboard
     logic [SB_ENTRIES-1:0]                 reads_pending;
     logic [SB_ENTRIES-1:0]                 write_pending;
     logic [SB_ENTRIES-1:0]                 entry_free;
-    logic [   COUNT_W-1:0]                 free_count;
+    logic [    NEED_MAX:0]                 open_at_least;
+    logic                                  release_frees;
+    logic [           1:0]                 head_short;
+    logic [           1:0]                 second_short;
     logic [   NUM_OPS-1:0][SB_ENTRIES-1:0] head_hit;
     logic [   NUM_OPS-1:0][SB_ENTRIES-1:0] second_hit;
     logic [    NEED_W-1:0]                 head_need;
@@ -87,7 +127,6 @@ module cws_scoreboard
     logic [SB_ENTRIES-1:0]                 entry_joined;
     logic [SB_ENTRIES-1:0]                 entry_open;
     logic [SB_ENTRIES-1:0]                 release_open;
-    logic [SB_ENTRIES-1:0]                 release_below;
     logic [SB_ENTRIES-1:0][    RANK_W-1:0] entry_rank;
     logic [   NUM_OPS-1:0][SB_ENTRIES-1:0] take_slot;
     logic [   NUM_OPS-1:0][   NUM_OPS-1:0] op_rank_is;
@@ -120,20 +159,21 @@ module cws_scoreboard
     // A write released now counts as already clear, so a dependent head
     // becomes eligible in the cycle after writeback. The reads released in
     // the last cycle are still in reads_r and are taken out by release_r.
+    // The release arrives late and frees at most one entry, so the free
+    // count is the registered count of open entries plus that one.
     always_comb begin
       for (int e = 0; e < SB_ENTRIES; e++) begin
         outstanding[e] = reads_r[w][e] - release_r[w][e];
         reads_pending[e] = reads_r[w][e] != release_r[w][e];
         entry_valid[w][e] = write_r[w][e] || reads_pending[e];
+        entry_open[e] = !write_r[w][e] && !reads_pending[e];
         write_release_hit[w][e] = write_release_warp[w] && write_r[w][e] &&
             (reg_r[w][e] == i_write_release.reg_num);
         write_pending[e] = write_r[w][e] && !write_release_hit[w][e];
         entry_free[e] = !write_pending[e] && !reads_pending[e];
       end
-      free_count = '0;
-      for (int e = 0; e < SB_ENTRIES; e++) begin
-        free_count = free_count + COUNT_W'(entry_free[e]);
-      end
+      open_at_least = (NEED_MAX + 1)'({sort_ones(entry_open), 1'b1});
+      release_frees = (write_release_hit[w] & ~reads_pending) != '0;
     end
 
     // Register compares against every entry
@@ -169,8 +209,20 @@ module cws_scoreboard
         head_need   = head_need + NEED_W'(head_present[j]);
         second_need = second_need + NEED_W'(second_present[j]);
       end
-      o_head_blocked[w]   = head_hazard || (NEED_W'(free_count) < head_need);
-      o_second_blocked[w] = second_hazard || (NEED_W'(free_count) < (head_need + second_need));
+
+      // Entry count, both cases ready before the release selects one
+      head_short   = '0;
+      second_short = '0;
+      for (int n = 1; n <= NEED_MAX; n++) begin
+        if (head_need == NEED_W'(n)) begin
+          head_short = {!open_at_least[n-1], !open_at_least[n]};
+        end
+        if (head_need + second_need == NEED_W'(n)) begin
+          second_short = {!open_at_least[n-1], !open_at_least[n]};
+        end
+      end
+      o_head_blocked[w]   = head_hazard || head_short[release_frees];
+      o_second_blocked[w] = second_hazard || second_short[release_frees];
     end
 
     // Allocation plan for the head
@@ -207,35 +259,28 @@ module cws_scoreboard
       end
 
       // Open entries and their rank
-      // An entry free in registered state is not valid, so no operand can
-      // join it, and its rank among the free entries comes from registered
-      // state alone. The write release arrives late and can open one more
-      // entry, which moves every free entry above it up one rank. Both
-      // rankings are ready early and the release only selects.
+      // An entry open in registered state is not valid, so no operand can
+      // join it, and its rank comes from registered state alone. The entry
+      // that a write release opens now ranks after all of them, so the late
+      // release only adds one entry at the end and moves no other one.
       for (int e = 0; e < SB_ENTRIES; e++) begin
         entry_joined[e] = 1'b0;
         for (int j = 0; j < NUM_OPS; j++) begin
           entry_joined[e] = entry_joined[e] || head_hit[j][e];
         end
-        entry_open[e]   = !write_r[w][e] && !reads_pending[e];
         release_open[e] = write_release_hit[w][e] && !reads_pending[e] && !entry_joined[e];
       end
       for (int e = 0; e < SB_ENTRIES; e++) begin
-        entry_rank[e]    = '0;
-        release_below[e] = 1'b0;
+        entry_rank[e] = '0;
         for (int f = 0; f < e; f++) begin
-          entry_rank[e]    = entry_rank[e] + RANK_W'(entry_open[f]);
-          release_below[e] = release_below[e] || release_open[f];
+          entry_rank[e] = entry_rank[e] + RANK_W'(entry_open[f]);
         end
       end
       // The n-th open entry, one-hot over the entries
       for (int n = 0; n < NUM_OPS; n++) begin
         for (int e = 0; e < SB_ENTRIES; e++) begin
-          if (release_below[e]) begin
-            take_slot[n][e] = entry_open[e] && (n > 0) && (entry_rank[e] == RANK_W'(n - 1));
-          end else begin
-            take_slot[n][e] = (entry_open[e] || release_open[e]) && (entry_rank[e] == RANK_W'(n));
-          end
+          take_slot[n][e] = (entry_open[e] && (entry_rank[e] == RANK_W'(n))) ||
+              (release_open[e] && open_at_least[n] && !open_at_least[n+1]);
         end
       end
 
@@ -336,8 +381,10 @@ module cws_scoreboard
   // Checker values from each warp's plan
   // The free entries with the one a write release opens must cover the new
   // registers, a taken entry must hold no reads, and the read counts must
-  // neither wrap below zero nor pass the number of read slots.
+  // neither wrap below zero nor pass the number of read slots. The free
+  // count is also summed entry by entry to check the split count.
   logic [NUM_WARPS-1:0]                 alloc_room;
+  logic [NUM_WARPS-1:0]                 free_count_split;
   logic [NUM_WARPS-1:0][SB_ENTRIES-1:0] reads_underflow;
   logic [NUM_WARPS-1:0][SB_ENTRIES-1:0] reads_overflow;
   logic [NUM_WARPS-1:0][SB_ENTRIES-1:0] take_busy;
@@ -347,17 +394,27 @@ module cws_scoreboard
     logic [SB_ENTRIES-1:0][INC_W-1:0] alloc_reads;
     logic [    RANK_W-1:0]            open_count;
     logic [    RANK_W-1:0]            new_regs;
+    logic [   COUNT_W-1:0]            free_count;
 
     always_comb begin
       open_count = RANK_W'(g_warp[w].release_open != '0);
       new_regs   = '0;
+      free_count = '0;
       for (int e = 0; e < SB_ENTRIES; e++) begin
         open_count = open_count + RANK_W'(g_warp[w].entry_open[e]);
+        free_count = free_count + COUNT_W'(g_warp[w].entry_free[e]);
       end
       for (int j = 0; j < NUM_OPS; j++) begin
         new_regs = new_regs + RANK_W'(g_warp[w].op_new[j]);
       end
       alloc_room[w] = open_count >= new_regs;
+      free_count_split[w] = free_count ==
+          COUNT_W'($countones(g_warp[w].entry_open)) + COUNT_W'(g_warp[w].release_frees);
+      for (int n = 0; n <= NEED_MAX; n++) begin
+        if (g_warp[w].open_at_least[n] != ($countones(g_warp[w].entry_open) >= n)) begin
+          free_count_split[w] = 1'b0;
+        end
+      end
 
       for (int e = 0; e < SB_ENTRIES; e++) begin
         alloc_reads[e] = g_warp[w].hit_reads[e] | g_warp[w].taken_reads[e];
@@ -388,6 +445,10 @@ module cws_scoreboard
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_issue_valid |-> alloc_room[i_issue.warp])
   else $error("cws_scoreboard: no free entry for warp %0d", i_issue.warp);
+
+  a_free_count_split :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) free_count_split == '1)
+  else $error("cws_scoreboard: open entries and release disagree with the free count");
 
   a_no_issue_on_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue_valid |-> !i_clear[i_issue.warp])
