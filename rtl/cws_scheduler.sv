@@ -204,8 +204,10 @@ module cws_scheduler
 
   // Issue
   assign pick          = (i_policy == POLICY_LRR) ? rr_pick : greedy_pick;
+  // Either policy picks a warp whenever there is a candidate, so the issue
+  // strobe skips the pick.
   assign issue_onehot  = coll_any_free ? pick : '0;
-  assign o_issue_valid = issue_onehot != '0;
+  assign o_issue_valid = coll_any_free && (candidate != '0);
 
   always_comb begin
     issue_warp  = '0;
@@ -523,6 +525,10 @@ module cws_scheduler
   a_issue_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_issue_valid |-> $onehot(issue_onehot))
   else $error("cws_scheduler: issue vector not one-hot");
+
+  a_issue_valid_pick :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_issue_valid == (issue_onehot != '0))
+  else $error("cws_scheduler: issue strobe disagrees with the pick");
 
   a_issue_eligible :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
