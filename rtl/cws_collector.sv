@@ -68,6 +68,9 @@ module cws_collector
   logic      [NUM_COLLECTORS-1:0][NUM_BANKS-1:0]            req_nxt;
   logic      [NUM_COLLECTORS-1:0][NUM_BANKS-1:0][ROW_W-1:0] req_row_r;
   logic      [NUM_COLLECTORS-1:0][NUM_BANKS-1:0][ROW_W-1:0] req_row_nxt;
+  logic      [NUM_COLLECTORS-1:0][NUM_BANKS-1:0]            issue_req;
+  logic      [NUM_COLLECTORS-1:0][NUM_BANKS-1:0][ROW_W-1:0] issue_req_row;
+  logic      [NUM_COLLECTORS-1:0][NUM_BANKS-1:0][ROW_W-1:0] keep_req_row;
 
   // Issue, grant and dispatch decode
   logic      [NUM_COLLECTORS-1:0]                           issue_sel;
@@ -187,17 +190,25 @@ module cws_collector
   // The lowest-numbered pending slot on a bank names the row. Every slot of
   // the granted collector with that bank and row arrives together. The
   // request is worked out from the next slot state and registered, so the
-  // bank arbiter and the RAM address start from flops.
+  // bank arbiter and the RAM address start from flops. The requests of a
+  // collector written at issue and of one that keeps its micro-op are built
+  // apart and the issue decode only selects between them.
   always_comb begin
-    req_nxt     = '0;
-    req_row_nxt = '0;
     for (int c = 0; c < NUM_COLLECTORS; c++) begin
+      issue_req[c]     = '0;
+      issue_req_row[c] = '0;
+      keep_req_row[c]  = '0;
       for (int k = NUM_SRCS - 1; k >= 0; k--) begin
-        if (pending_nxt[c][k]) begin
-          req_nxt[c][uop_nxt[c].entry.src[k].bank]     = 1'b1;
-          req_row_nxt[c][uop_nxt[c].entry.src[k].bank] = uop_nxt[c].entry.src[k].row;
+        if (i_issue.entry.src[k].read && !reuse_hit[c][k]) begin
+          issue_req[c][i_issue.entry.src[k].bank]     = 1'b1;
+          issue_req_row[c][i_issue.entry.src[k].bank] = i_issue.entry.src[k].row;
+        end
+        if (pending_r[c][k] && !grant[c][k]) begin
+          keep_req_row[c][uop_r[c].entry.src[k].bank] = uop_r[c].entry.src[k].row;
         end
       end
+      req_nxt[c]     = issue_sel[c] ? issue_req[c] : o_req_keep[c];
+      req_row_nxt[c] = issue_sel[c] ? issue_req_row[c] : keep_req_row[c];
     end
   end
 
