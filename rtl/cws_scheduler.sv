@@ -135,8 +135,16 @@ module cws_scheduler
   logic        [ NUM_VAR_UNITS-1:0][        HELD_W-1:0] held_nxt;
   logic        [        HELD_W-1:0]                     var_held_r;
   logic        [        HELD_W-1:0]                     var_held_nxt;
+  logic        [ NUM_VAR_UNITS-1:0][        HELD_W-1:0] held_up;
+  logic        [ NUM_VAR_UNITS-1:0][        HELD_W-1:0] held_down;
+  logic        [        HELD_W-1:0]                     var_held_up;
+  logic        [        HELD_W-1:0]                     var_held_down;
   logic        [ NUM_VAR_UNITS-1:0]                     unit_capped_r;
+  logic        [ NUM_VAR_UNITS-1:0]                     unit_capped_nxt;
   logic                                                 var_capped_r;
+  logic                                                 var_capped_nxt;
+  logic                                                 var_issue;
+  logic                                                 var_dispatch;
   logic        [ NUM_VAR_UNITS-1:0]                     issue_var;
   logic        [ NUM_VAR_UNITS-1:0]                     dispatch_var;
   logic        [     NUM_WARPS-1:0]                     head_capped;
@@ -155,15 +163,26 @@ module cws_scheduler
   logic        [     NUM_WARPS-1:0]                     show_ready;
 
   // Lowest set bit as a one-hot vector
+  // Each bit checks all lower bits itself rather than through a running
+  // flag, which gives the synthesis a tree for every bit and not a chain.
   function automatic logic [NUM_WARPS-1:0] first_warp(input logic [NUM_WARPS-1:0] request);
     logic [NUM_WARPS-1:0] grant;
-    logic                 seen;
-    seen = 1'b0;
     for (int i = 0; i < NUM_WARPS; i++) begin
-      grant[i] = request[i] && !seen;
-      seen     = seen || request[i];
+      grant[i] = request[i];
+      for (int j = 0; j < i; j++) begin
+        grant[i] = grant[i] && !request[j];
+      end
     end
     return grant;
+  endfunction
+
+  // Cap flags of a count
+  function automatic logic unit_full(input logic [HELD_W-1:0] count);
+    return count >= HELD_W'(UNIT_COLL_CAP);
+  endfunction
+
+  function automatic logic var_full(input logic [HELD_W-1:0] count);
+    return count >= HELD_W'(VAR_COLL_CAP);
   endfunction
 
   // Index of the lowest set bit
@@ -348,10 +367,38 @@ module cws_scheduler
     dispatch_var[VAR_SFU] = i_dispatch_valid && (i_dispatch_unit == UNIT_SFU);
     dispatch_var[VAR_LSU] = i_dispatch_valid && (i_dispatch_unit == UNIT_LSU);
     dispatch_var[VAR_MMA] = i_dispatch_valid && (i_dispatch_unit == UNIT_MMA);
+    var_issue    = issue_var != '0;
+    var_dispatch = dispatch_var != '0;
+
+    // The counts one up and one down and their flags are ready before the
+    // issue and the dispatch pick, which only select.
     for (int u = 0; u < NUM_VAR_UNITS; u++) begin
-      held_nxt[u] = held_r[u] + HELD_W'(issue_var[u]) - HELD_W'(dispatch_var[u]);
+      held_up[u]   = held_r[u] + 1'b1;
+      held_down[u] = held_r[u] - 1'b1;
+      if (issue_var[u] && !dispatch_var[u]) begin
+        held_nxt[u]        = held_up[u];
+        unit_capped_nxt[u] = unit_full(held_up[u]);
+      end else if (!issue_var[u] && dispatch_var[u]) begin
+        held_nxt[u]        = held_down[u];
+        unit_capped_nxt[u] = unit_full(held_down[u]);
+      end else begin
+        held_nxt[u]        = held_r[u];
+        unit_capped_nxt[u] = unit_full(held_r[u]);
+      end
     end
-    var_held_nxt = var_held_r + HELD_W'(issue_var != '0) - HELD_W'(dispatch_var != '0);
+
+    var_held_up   = var_held_r + 1'b1;
+    var_held_down = var_held_r - 1'b1;
+    if (var_issue && !var_dispatch) begin
+      var_held_nxt   = var_held_up;
+      var_capped_nxt = var_full(var_held_up);
+    end else if (!var_issue && var_dispatch) begin
+      var_held_nxt   = var_held_down;
+      var_capped_nxt = var_full(var_held_down);
+    end else begin
+      var_held_nxt   = var_held_r;
+      var_capped_nxt = var_full(var_held_r);
+    end
   end
 
   always_comb begin
@@ -433,17 +480,15 @@ module cws_scheduler
         end
       end
     end else begin
-      elig_r      <= elig_nxt;
-      older_r     <= older_nxt;
-      sfu_count_r <= sfu_count_nxt;
-      lsu_count_r <= lsu_count_nxt;
-      mma_count_r <= mma_count_nxt;
-      held_r      <= held_nxt;
-      var_held_r  <= var_held_nxt;
-      for (int u = 0; u < NUM_VAR_UNITS; u++) begin
-        unit_capped_r[u] <= held_nxt[u] >= HELD_W'(UNIT_COLL_CAP);
-      end
-      var_capped_r <= var_held_nxt >= HELD_W'(VAR_COLL_CAP);
+      elig_r        <= elig_nxt;
+      older_r       <= older_nxt;
+      sfu_count_r   <= sfu_count_nxt;
+      lsu_count_r   <= lsu_count_nxt;
+      mma_count_r   <= mma_count_nxt;
+      held_r        <= held_nxt;
+      var_held_r    <= var_held_nxt;
+      unit_capped_r <= unit_capped_nxt;
+      var_capped_r  <= var_capped_nxt;
       if (o_issue_valid) begin
         last_r       <= issue_onehot;
         after_last_r <= after_last_nxt;
