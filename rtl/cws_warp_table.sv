@@ -111,6 +111,7 @@ module cws_warp_table
   logic                                           launch_cta_full;
   launch_err_e                                    launch_cause;
   logic                                           launch_accept;
+  logic                                           launch_fits;
 
   // Event output
   logic        [  NUM_WARPS-1:0]                  pick_after_last;
@@ -156,6 +157,10 @@ module cws_warp_table
     end
 
     launch_accept = i_launch_valid && (launch_cause == LERR_NONE);
+
+    // Every check but the busy one, for the per-warp launch decode, which
+    // looks at its own warp's state rather than at the selected one
+    launch_fits   = !launch_alloc_bad && !launch_count_bad && !launch_cta_full;
   end
 
   assign o_launch_accept = launch_accept;
@@ -199,7 +204,8 @@ module cws_warp_table
   // Warp state and event raising
   always_comb begin
     for (int w = 0; w < NUM_WARPS; w++) begin
-      launch_hit[w] = launch_accept && (i_launch.warp == WARP_W'(w));
+      launch_hit[w] = i_launch_valid && (i_launch.warp == WARP_W'(w)) && launch_fits &&
+          (state_r[w] == WARP_IDLE) && !pending_valid_r[w];
       resp_hit[w] = i_div_resp_valid && (i_div_resp.warp == WARP_W'(w))
           && (state_r[w] == WARP_ACTIVE);
       issue_fault_hit[w] = i_issue_fault_valid && (i_issue_fault_warp == WARP_W'(w))
@@ -505,6 +511,11 @@ module cws_warp_table
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_launch_valid == (o_launch_accept ^ o_launch_error))
   else $error("cws_warp_table: launch neither accepted nor refused");
+
+  a_launch_decode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      launch_hit == (launch_accept ? NUM_WARPS'(1) << i_launch.warp : '0))
+  else $error("cws_warp_table: per-warp launch decode disagrees with the accepted launch");
 
   a_resp_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
