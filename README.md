@@ -344,7 +344,7 @@ the barrier build.
 | Layout hold slack, slow (WC) and fast (BC) corners | 0 or more | stack +44.5 ps and +9.3 ps, barrier +42.1 ps and +7.7 ps | `make pnr DIVERGENCE=stack`, `make pnr DIVERGENCE=barrier` |
 | Neighbour clock latency in the layout constraints against the smallest clock insertion delay | at most the insertion delay | 150 ps against 231.9 ps (stack) and 235.3 ps (barrier), both at the fast corner | `make pnr DIVERGENCE=stack`, `make pnr DIVERGENCE=barrier` |
 | Routed layout netlist equal to the RTL | proved | both builds proved | `make pnr DIVERGENCE=stack`, `make pnr DIVERGENCE=barrier` |
-| Synthesized netlists at the layout and full size equal to the RTL | proved | EQ_FULL_ROW | `make equivalence DIVERGENCE=stack`, `make equivalence DIVERGENCE=barrier` |
+| Synthesized netlists at the layout and full size equal to the RTL | proved | all four proved (both builds at the layout and full size) | `make equivalence DIVERGENCE=stack`, `make equivalence DIVERGENCE=barrier` |
 | Synthesized layout-size netlist runs a top-level test, and leaves reset from unknown state with every control output known | pass | both builds pass (`smoke`, and the reset check, which also checks the MMA port's valid and result ready) | `make pnr DIVERGENCE=stack`, `make pnr DIVERGENCE=barrier` |
 
 The layout constraints take a separate 20 ps hold uncertainty and model the
