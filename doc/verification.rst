@@ -1268,7 +1268,7 @@ simulator a long test such as ``perf_alu`` or ``perf_divergent`` takes about
 only for its first test.
 
 The ``apb_`` and ``bank_`` tests came with the registered bank compare and
-the APB select registers. On the present tree ``make test`` passed 343 runs
+the APB select registers. On the present tree ``make test`` passed 359 runs
 with two known issues, and each of the new tests passed in both builds at
 the seeds of the lists.
 

@@ -333,7 +333,7 @@ the barrier build.
 | Attached build: micro-ops per cycle in total on one MMA pair for every two independent two-source ALU micro-ops, 16 warps, 20,000 cycles | at least 0.85 | 0.991 and 0.994 | `make test` (`perf_mma_alu_mix`) |
 | ALU issue rate while the SFU and LSU keep their readies low, with both caps reached | none | 0.631 and 0.631 | `make test` (`var_ports_stalled_caps`) |
 | ALU micro-ops that other warps issue in 400 cycles while stores and the control micro-ops behind them wait for a refusing LSU port, or for slow completions with BARs or EXITs | none (the tests ask for 200) | 338 of 440, 320 of 320 (BAR) and 320 of 320 (EXIT) in both builds | `make test` (`caps_ctrl_behind_refused_lsu`, `caps_bar_behind_slow_stores`, `caps_exit_behind_slow_stores`) |
-| Line and branch coverage of the RTL, per build, and the test plan's cover points | 90% each, every cover point hit | stack 99.6% of 1,529 lines and 99.8% of 412 branches, barrier 100.0% of 1,634 lines and 444 branches, and all 78 and 83 cover points hit | `make coverage` |
+| Line and branch coverage of the RTL, per build, and the test plan's cover points | 90% each, every cover point hit | stack 99.6% of 1,630 lines and 99.8% of 443 branches, barrier 100.0% of 1,735 lines and 475 branches, and all 78 and 83 cover points hit | `make coverage` |
 | Formal proofs, issue stage and load-store unit at the proof size (the bank arbiter's proof at the layout size), MMA unit at 16 lanes | all pass | 48 of 48: 26 issue-stage proofs (18 by induction, 5 bounded, 3 covers), 12 load-store unit proofs (4 by induction, 3 bounded, 5 covers) and 10 MMA unit proofs (4 by induction, 2 bounded, 4 covers) | `make formal` |
 | Read-order proof against its two planted bugs, the writeback proof against a wrong FMA and ALU latency in the package, and the load-store unit's MSHR and fill proofs against theirs | each bug fails its proof | all six caught: p01 and p02 fail `read_order.trace` (395 s and 876 s on a loaded machine), p07 and p08 fail `writeback.no_mma` (4 s each), p03 and p04 fail `lsu_mshr.trace` and `lsu_fill.trace` | `make proof-strength` |
 | Mutants, of 102 (68 in the issue stage, 26 in the load-store unit, 8 in the MMA unit) | each caught or proved equivalent, at most two waived | 101 caught, m73 waived (see Known issues), in the runs of each row's test | `make mutants` |
@@ -630,10 +630,11 @@ prove.
   `mutants/waivers.txt`. The waiver rests on an argument from the
   sequencer's pass order, not on an equivalence run.
 - CI time. On eight cores, `.ci/run` on a clean clone of this tree (before
-  its last commits, which change only text) passed in 17 minutes (991 s:
-  lint 52 s, elab 3 s, test 688 s, formal 137 s, mutants 104 s, coverage
-  5 s), within the aim of about 30. On two cores it
-  was last timed on release 1.1's tree (`taskset -c 0,1`, the other six
-  busy with another run): 79 minutes (4,736 s, the test target 3,631 s of
-  it), under the aim of 100 minutes. The present tree runs more tests and
-  proofs than that one, and the two-core run was not repeated.
+  its last commits, which change only text) passed in 32 minutes (1,918 s:
+  lint 72 s, elab 6 s, test 1,366 s, formal 283 s, mutants 178 s, coverage
+  10 s), with two equivalence runs of the synthesis sharing the machine for
+  most of it, so the figure is high. The aim is about 30 minutes. On two
+  cores it was last timed on release 1.1's tree (`taskset -c 0,1`, the
+  other six busy with another run): 79 minutes (4,736 s, the test target
+  3,631 s of it), under the aim of 100 minutes. The present tree runs more
+  tests and proofs than that one, and the two-core run was not repeated.
