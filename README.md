@@ -36,8 +36,8 @@ held in reset completes in the first cycle after reset. The ID register is
 unchanged. The figures below were measured on this tree.
 
 The release misses some of its targets, among them the 10% setup margin of
-full-size synthesis for the issue stage and the load-store unit (see Known
-issues).
+the load-store unit's full-size synthesis, so plain `make synth` fails (see
+Known issues).
 
 ```
    front end <-------------------------------------+ events
